@@ -1,0 +1,754 @@
+// Top-level testbench of msl_pke_rot
+`timescale 1ns / 100ps
+module msl_rot_tb_top;
+  import msl_pkg::*;
+  import msl_rot_pkg::*;
+  import msl_rot_tb_pkg::*;
+
+  localparam time HALF_PERIOD = 5ns;
+  localparam longint WATCHDOG_CYCLES = 3_000_000;
+  localparam int JOB_LIMIT = 200_000;
+  localparam int LOAD_LIMIT = 1_000_000;
+  localparam int FUSE_LATENCY = 3;
+  localparam int KEY_WORD_BASE = 64;  // fuse word of slot 0's key material
+  localparam int SIGN_CYCLES_TARGET = 60_000;
+
+  // WINDOW LAYOUT OF THE TESTS
+  localparam int IN_ADDR = 'h100;
+  localparam int OUT_ADDR = 'h200;
+  localparam int IN_ADDR_ODD = 'h305;
+  localparam int OUT_ADDR_ODD = 'h40B;
+
+  logic clk = 1'b0;
+  always #(HALF_PERIOD) clk = !clk;
+
+  // DUT PORTS
+  logic                          rst_n = 1'b0;
+  logic                          s_axil_awvalid = 1'b0;
+  logic                          s_axil_awready;
+  logic [ROT_AXIL_ADDR_BITS-1:0] s_axil_awaddr = '0;
+  logic                          s_axil_wvalid = 1'b0;
+  logic                          s_axil_wready;
+  logic [                  31:0] s_axil_wdata = '0;
+  logic [                   3:0] s_axil_wstrb = '0;
+  logic                          s_axil_bvalid;
+  logic                          s_axil_bready = 1'b0;
+  logic [                   1:0] s_axil_bresp;
+  logic                          s_axil_arvalid = 1'b0;
+  logic                          s_axil_arready;
+  logic [ROT_AXIL_ADDR_BITS-1:0] s_axil_araddr = '0;
+  logic                          s_axil_rvalid;
+  logic                          s_axil_rready = 1'b0;
+  logic [                  31:0] s_axil_rdata;
+  logic [                   1:0] s_axil_rresp;
+  logic                          fuse_req_valid;
+  logic                          fuse_req_ready = 1'b0;
+  logic [    FUSE_ADDR_BITS-1:0] fuse_req_addr;
+  logic                          fuse_rsp_valid = 1'b0;
+  logic [                  63:0] fuse_rsp_data = '0;
+  logic                          fuse_rsp_err = 1'b0;
+  logic                          irq;
+  logic                          entropy_valid = 1'b0;
+  logic                          entropy_ready;
+  logic [                  63:0] entropy_data = '0;
+  logic                          tamper = 1'b0;
+
+  msl_pke_rot dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (3'b000),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (3'b000),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .fuse_req_valid(fuse_req_valid),
+      .fuse_req_ready(fuse_req_ready),
+      .fuse_req_addr (fuse_req_addr),
+      .fuse_rsp_valid(fuse_rsp_valid),
+      .fuse_rsp_data (fuse_rsp_data),
+      .fuse_rsp_err  (fuse_rsp_err),
+      .irq           (irq),
+      .entropy_valid (entropy_valid),
+      .entropy_ready (entropy_ready),
+      .entropy_data  (entropy_data),
+      .tamper        (tamper)
+  );
+
+  // CYCLE COUNT AND WATCHDOG
+  longint cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    msl_tb_report::cycle = cycle;
+    if (cycle == WATCHDOG_CYCLES) begin
+      $display("TEST rot_watchdog FAIL no end after %0d cycles", WATCHDOG_CYCLES);
+      $finish;
+    end
+  end
+
+  // FUSE MODEL
+  // Word-addressed contents, a set of words that answer with an error, and a
+  // fixed response latency. Ready is low one cycle in three.
+  bit [63:0] fuse_mem        [int];
+  bit        fuse_bad        [int];
+  int        fuse_wait = 0;
+  bit        fuse_busy = 0;
+  int        fuse_addr_q = 0;
+
+  always @(posedge clk) begin
+    fuse_rsp_valid <= 1'b0;
+    fuse_req_ready <= (cycle % 3) != 0;
+    if (!rst_n) begin
+      fuse_busy <= 0;
+    end else begin
+      if (fuse_busy) begin
+        if (fuse_wait == 0) begin
+          fuse_rsp_valid <= 1'b1;
+          fuse_rsp_data  <= fuse_mem.exists(fuse_addr_q) ? fuse_mem[fuse_addr_q] : 64'h0;
+          fuse_rsp_err   <= fuse_bad.exists(fuse_addr_q);
+          fuse_busy      <= 0;
+        end else begin
+          fuse_wait <= fuse_wait - 1;
+        end
+      end
+      if (fuse_req_valid && fuse_req_ready) begin
+        if (fuse_busy) msl_tb_report::error("fuse request while one is outstanding");
+        fuse_busy   <= 1;
+        fuse_wait   <= FUSE_LATENCY - 1;
+        fuse_addr_q <= int'(fuse_req_addr);
+      end
+    end
+  end
+
+  // ENTROPY MODEL
+  // Words come from a fixed generator, and the words the dispatcher takes are
+  // recorded so each sign can be recomputed from its own six words.
+  msl_tb_rng        ent_rng = new(64'h5EED_0001);
+  bit        [63:0] ent_taken                    [$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      entropy_valid <= 1'b0;
+    end else begin
+      entropy_valid <= 1'b1;
+      if (!entropy_valid || entropy_ready) entropy_data <= ent_rng.next();
+    end
+    if (rst_n && dut.entropy_stream.valid && dut.entropy_stream.ready)
+      ent_taken.push_back(dut.entropy_stream.data);
+  end
+
+  // ENGINE RUN LENGTH
+  longint eng_start_cycle = -1;
+  longint eng_run_cycles       [$];
+  bit     eng_run_ok           [$];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_engine.eng.start) eng_start_cycle <= cycle;
+    if (rst_n && dut.u_engine.eng.done && eng_start_cycle >= 0) begin
+      eng_run_cycles.push_back(cycle - eng_start_cycle);
+      eng_run_ok.push_back(dut.u_engine.eng.done_status == ENG_OK);
+    end
+  end
+
+  // REGISTER PORT DRIVER
+  // Valid is driven and ready is sampled at the falling edge, so every
+  // handshake happens at the following rising edge.
+  task automatic axil_write(input int addr, input bit [31:0] data, input bit [3:0] strb,
+                            output bit [1:0] resp);
+    bit aw_done = 0;
+    bit w_done = 0;
+    bit aw_now, w_now, b_now;
+    int guard = 0;
+    @(negedge clk);
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr  = ROT_AXIL_ADDR_BITS'(addr);
+    s_axil_wvalid  = 1'b1;
+    s_axil_wdata   = data;
+    s_axil_wstrb   = strb;
+    while (!(aw_done && w_done)) begin
+      aw_now = s_axil_awvalid && s_axil_awready;
+      w_now  = s_axil_wvalid && s_axil_wready;
+      @(negedge clk);
+      if (aw_now) begin
+        aw_done = 1;
+        s_axil_awvalid = 1'b0;
+      end
+      if (w_now) begin
+        w_done = 1;
+        s_axil_wvalid = 1'b0;
+      end
+      if (++guard > 1000) begin
+        msl_tb_report::error($sformatf("write 0x%04x not accepted", addr));
+        s_axil_awvalid = 1'b0;
+        s_axil_wvalid  = 1'b0;
+        return;
+      end
+    end
+    s_axil_bready = 1'b1;
+    do begin
+      b_now = s_axil_bvalid;
+      resp  = s_axil_bresp;
+      @(negedge clk);
+      if (++guard > 2000) begin
+        msl_tb_report::error($sformatf("write 0x%04x gets no response", addr));
+        break;
+      end
+    end while (!b_now);
+    s_axil_bready = 1'b0;
+  endtask
+
+  task automatic axil_read(input int addr, output bit [31:0] data, output bit [1:0] resp);
+    bit ar_now, r_now;
+    int guard = 0;
+    @(negedge clk);
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr  = ROT_AXIL_ADDR_BITS'(addr);
+    do begin
+      ar_now = s_axil_arready;
+      @(negedge clk);
+      if (++guard > 1000) begin
+        msl_tb_report::error($sformatf("read 0x%04x not accepted", addr));
+        s_axil_arvalid = 1'b0;
+        return;
+      end
+    end while (!ar_now);
+    s_axil_arvalid = 1'b0;
+    s_axil_rready  = 1'b1;
+    do begin
+      r_now = s_axil_rvalid;
+      data  = s_axil_rdata;
+      resp  = s_axil_rresp;
+      @(negedge clk);
+      if (++guard > 2000) begin
+        msl_tb_report::error($sformatf("read 0x%04x gets no response", addr));
+        break;
+      end
+    end while (!r_now);
+    s_axil_rready = 1'b0;
+  endtask
+
+  task automatic reg_write(input int addr, input bit [31:0] data, input bit [1:0] want = 2'b00);
+    bit [1:0] resp;
+    axil_write(addr, data, 4'hF, resp);
+    if (resp !== want)
+      msl_tb_report::error($sformatf("write 0x%04x: response %0d, expected %0d", addr, resp, want));
+  endtask
+
+  task automatic reg_read(input int addr, output bit [31:0] data);
+    bit [1:0] resp;
+    axil_read(addr, data, resp);
+    if (resp !== 2'b00) msl_tb_report::error($sformatf("read 0x%04x: response %0d", addr, resp));
+  endtask
+
+  // WINDOW ACCESS
+  // Bytes go in with byte strobes, so fields at any byte offset are placed
+  // without touching their neighbours.
+  task automatic window_put(input int addr, input byte unsigned bytes[$], input bit [1:0] want = 0);
+    int a = addr;
+    int i = 0;
+    while (i < bytes.size()) begin
+      bit [31:0] data = '0;
+      bit [ 3:0] strb = '0;
+      bit [ 1:0] resp;
+      int        word = a & ~3;
+      while (i < bytes.size() && (a & ~3) == word) begin
+        data[(a&3)*8+:8] = bytes[i];
+        strb[a&3] = 1'b1;
+        a++;
+        i++;
+      end
+      axil_write(32'h1000 + word, data, strb, resp);
+      if (resp !== want)
+        msl_tb_report::error($sformatf(
+                             "window write 0x%03x: response %0d, expected %0d", word, resp, want));
+    end
+  endtask
+
+  task automatic window_get(input int addr, input int count, output byte unsigned bytes[$]);
+    bit [31:0] data;
+    bytes.delete();
+    for (int a = addr; a < addr + count; a++) begin
+      if (a == addr || (a & 3) == 0) reg_read(32'h1000 + (a & ~3), data);
+      bytes.push_back(data[(a&3)*8+:8]);
+    end
+  endtask
+
+  function automatic void be_bytes(input bit [255:0] value, ref byte unsigned bytes[$]);
+    for (int i = 0; i < 32; i++) bytes.push_back(value[255-8*i-:8]);
+  endfunction
+
+  function automatic bit [255:0] be_value(input byte unsigned bytes[$], input int from);
+    bit [255:0] value = '0;
+    for (int i = 0; i < 32; i++) value[255-8*i-:8] = bytes[from+i];
+    return value;
+  endfunction
+
+  // RESET
+  // The register port is read in the first cycle after reset: the read is
+  // presented with the rising reset and must be taken at the first edge.
+  task automatic reset_block(input string name);
+    bit [31:0] data;
+    bit [ 1:0] resp;
+    bit        first_ready;
+    @(negedge clk);
+    rst_n  = 1'b0;
+    tamper = 1'b0;
+    repeat (5) @(negedge clk);
+    ent_taken.delete();
+    rst_n = 1'b1;
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr = ROT_AXIL_ADDR_BITS'(32'hF00);
+    #1;
+    first_ready = s_axil_arready;
+    @(negedge clk);
+    s_axil_arvalid = 1'b0;
+    if (!first_ready)
+      msl_tb_report::error($sformatf("%s: register read not taken in the first cycle", name));
+    s_axil_rready = 1'b1;
+    do begin
+      data = s_axil_rdata;
+      resp = s_axil_rresp;
+      first_ready = s_axil_rvalid;
+      @(negedge clk);
+    end while (!first_ready);
+    s_axil_rready = 1'b0;
+    if (data != ROT_BLOCK_ID || resp != 0)
+      msl_tb_report::error($sformatf(
+                           "%s: first-cycle BLOCK_ID read 0x%08x resp %0d", name, data, resp));
+    // a descriptor write and a status read right after
+    reg_write(32'h004, 32'hA5A5_0001);
+    reg_read(32'h004, data);
+    if (data != 32'hA5A5_0001)
+      msl_tb_report::error($sformatf("%s: DESC[1] reads 0x%08x", name, data));
+    reg_read(32'h044, data);
+    if (data[0] || data[1])
+      msl_tb_report::error($sformatf("%s: STATUS 0x%08x after reset", name, data));
+  endtask
+
+  task automatic wait_ready(input string name);
+    bit [31:0] data;
+    int polls = 0;
+    do begin
+      repeat (200) @(negedge clk);
+      reg_read(32'h044, data);
+      polls++;
+    end while (!data[2] && polls * 200 < LOAD_LIMIT);
+    if (!data[2]) msl_tb_report::error($sformatf("%s: READY not set after fuse loading", name));
+  endtask
+
+  // FUSE IMAGES
+  function automatic void fuse_clear();
+    fuse_mem.delete();
+    fuse_bad.delete();
+  endfunction
+
+  function automatic void fuse_key(input int slot, input bit [255:0] d);
+    int key_word = KEY_WORD_BASE + 8 * slot;
+    fuse_mem[slot] = {1'b1, 15'h0, 16'(key_word), 16'd32, 8'h0, 8'h00};
+    for (int w = 0; w < 4; w++) begin
+      bit [63:0] word = '0;
+      for (int lane = 0; lane < 8; lane++) word[lane*8+:8] = d[255-8*(8*w+lane)-:8];
+      fuse_mem[key_word+w] = word;
+    end
+  endfunction
+
+  // JOBS
+  msl_tb_model model = new();
+  msl_tb_rng rng = new(64'h0000_0000_0000_0007);
+  int signature_file;
+  string signature_path;
+
+  function automatic desc_t make_desc(input bit [7:0] opcode, input bit [7:0] size,
+                                      input bit key_in_slot, input int slot, input int tag,
+                                      input bit [63:0] in_addr, input int in_len,
+                                      input bit [63:0] out_addr, input int out_len);
+    desc_t desc = '0;
+    desc.opcode = opcode;
+    desc.size = size;
+    desc.key_in_slot = key_in_slot;
+    desc.slot = slot_t'(slot);
+    desc.tag = 32'(tag);
+    desc.in_addr = in_addr;
+    desc.in_len = 32'(in_len);
+    desc.out_addr = out_addr;
+    desc.out_len = 32'(out_len);
+    return desc;
+  endfunction
+
+  task automatic write_desc(input desc_t desc);
+    bit [DESC_BITS-1:0] bits = desc;
+    for (int i = 0; i < 16; i++) reg_write(4 * i, bits[32*i+:32]);
+  endtask
+
+  task automatic ring(input bit [1:0] want = 0);
+    reg_write(32'h040, 32'h1, want);
+  endtask
+
+  task automatic wait_done(input string name, output bit [7:0] status);
+    bit [31:0] data;
+    int waited = 0;
+    do begin
+      repeat (100) @(negedge clk);
+      waited += 100;
+      reg_read(32'h044, data);
+    end while (!data[1] && waited < JOB_LIMIT);
+    if (!data[1] || data[0])
+      msl_tb_report::error($sformatf("%s: no completion, STATUS 0x%08x", name, data));
+    reg_read(32'h054, data);
+    status = data[7:0];
+  endtask
+
+  task automatic check_status(input string name, input bit [7:0] got, input bit [7:0] want);
+    if (got != want)
+      msl_tb_report::error(
+          $sformatf(
+          "%s: status %s, expected %s", name, status_name(int'(got)), status_name(int'(want))));
+  endtask
+
+  string pending_name;
+  desc_t pending_desc;
+  bit [255:0] pending_e;
+  bit [255:0] pending_d;
+
+  // One P-256 sign with the expected outcome from the model and, on
+  // success, the signature from OpenSSL.
+  task automatic sign(input string name, input bit key_in_slot, input int slot, input bit [255:0] d,
+                      input int in_addr, input int out_addr, input bit wait_end = 1);
+    desc_t desc;
+    byte unsigned in_bytes[$];
+    byte unsigned zeros[$];
+    bit [255:0] e = rng.wide256();
+    bit [255:0] key;
+    desc = make_desc(
+        8'h01,
+        8'h00,
+        key_in_slot,
+        slot,
+        32'h51_0000 + slot,
+        in_addr,
+        key_in_slot ? 32 : 64,
+        out_addr,
+        64
+    );
+    be_bytes(e, in_bytes);
+    if (!key_in_slot) be_bytes(d, in_bytes);
+    window_put(in_addr, in_bytes);
+    zeros.delete();
+    repeat (64) zeros.push_back(8'h00);
+    window_put(out_addr, zeros);
+    write_desc(desc);
+    ent_taken.delete();
+    ring();
+    if (wait_end) finish_sign(name, desc, e, key_in_slot ? model.slot_key[slot] : d);
+    else pending_name = name;
+    pending_desc = desc;
+    pending_e = e;
+    pending_d = key_in_slot ? model.slot_key[slot] : d;
+  endtask
+
+  task automatic finish_sign(input string name, input desc_t desc, input bit [255:0] e,
+                             input bit [255:0] d);
+    bit [7:0] status;
+    bit [7:0] want;
+    bit [31:0] tag;
+    byte unsigned out_bytes[$];
+    want = model.decode(desc, int'(BUS_FUNC));
+    if (want == 8'h00) want = model.staging(d, !desc.key_in_slot);
+    wait_done(name, status);
+    check_status(name, status, want);
+    reg_read(32'h050, tag);
+    if (tag != desc.tag) msl_tb_report::error($sformatf("%s: CPL_TAG 0x%08x", name, tag));
+    window_get(int'(desc.out_addr), 64, out_bytes);
+    if (status == 8'h00 && want == 8'h00) begin
+      bit [255:0] r, s, k, want_r, want_s, qx, qy;
+      msl_ossl_pkg::p256_seed_t seed;
+      if (ent_taken.size() != 6)
+        msl_tb_report::error($sformatf(
+                             "%s: job took %0d entropy words, expected 6", name, ent_taken.size()));
+      for (int i = 0; i < 5; i++) seed[i] = ent_taken[i];
+      void'(msl_ossl_pkg::p256_nonce(seed, k));
+      void'(msl_ossl_pkg::p256_sign(d, e, k, want_r, want_s));
+      r = be_value(out_bytes, 0);
+      s = be_value(out_bytes, 32);
+      if (r != want_r || s != want_s)
+        msl_tb_report::error($sformatf("%s: signature differs from OpenSSL", name));
+      void'(msl_ossl_pkg::p256_pubkey(d, qx, qy));
+      $fdisplay(signature_file, "%064x %064x %064x %064x %064x", qx, qy, e, r, s);
+    end else begin
+      foreach (out_bytes[i]) begin
+        if (out_bytes[i] != 0) begin
+          msl_tb_report::error(
+              $sformatf("%s: result bytes written on status %s", name, status_name(int'(status))));
+          break;
+        end
+      end
+    end
+  endtask
+
+  // A job that does not sign: its status comes from the model's decode
+  task automatic other_job(input string name, input desc_t desc);
+    bit [7:0] status;
+    bit [7:0] want;
+    want = model.decode(desc, int'(BUS_FUNC));
+    write_desc(desc);
+    ring();
+    wait_done(name, status);
+    check_status(name, status, want);
+  endtask
+
+  // VERDICTS
+  int section_errors;
+  string section_name;
+
+  function automatic void section(input string name);
+    section_name   = name;
+    section_errors = msl_tb_report::errors;
+  endfunction
+
+  function automatic void verdict();
+    int found = msl_tb_report::errors - section_errors;
+    if (found == 0) $display("TEST rot_%s PASS", section_name);
+    else $display("TEST rot_%s FAIL %0d errors", section_name, found);
+  endfunction
+
+  // SLOT STATUS
+  task automatic check_slot(input string name, input int slot, input bit valid,
+                            input load_result_e result, input bit [7:0] code);
+    bit [31:0] data;
+    reg_read(32'h080 + 4 * slot, data);
+    if (data[0] != valid || data[9:8] != result || (result == LOAD_REFUSED && data[23:16] != code))
+      msl_tb_report::error($sformatf(
+                           "%s: SLOT_STATUS[%0d] 0x%08x, expected valid %0d load %0d status 0x%02x",
+                           name,
+                           slot,
+                           data,
+                           valid,
+                           result,
+                           code
+                           ));
+  endtask
+
+  // TESTS
+  bit [255:0] key0, key5, key6, key_inline;
+
+  task automatic run();
+    bit [31:0] data;
+    bit [7:0] status;
+    byte unsigned bytes[$];
+    byte unsigned saved[$];
+
+    if (!$value$plusargs("signatures=%s", signature_path)) signature_path = "rot_signatures.txt";
+    signature_file = $fopen(signature_path, "w");
+    void'(msl_ossl_pkg::p256_order(P256_N));
+    key0 = rng.wide256() % P256_N;
+    key5 = rng.wide256() % P256_N;
+    key6 = rng.wide256() % P256_N;
+    key_inline = rng.wide256() % P256_N;
+
+    // fuse image: good keys in 0, 5 and 6, a header read error in 1, a key
+    // of zero in 2, n itself in 4, and a read error in the key material of 3
+    fuse_clear();
+    fuse_key(0, key0);
+    fuse_key(5, key5);
+    fuse_key(6, key6);
+    fuse_mem[1] = {1'b1, 63'h0};
+    fuse_bad[1] = 1;
+    fuse_key(2, 256'h0);
+    fuse_key(3, key0);
+    fuse_bad[KEY_WORD_BASE+8*3+2] = 1;
+    fuse_key(4, P256_N);
+
+    section("first_access");
+    reset_block("first reset");
+    // a start before READY is held until the loader is done
+    sign("start before ready", 0, 0, key_inline, IN_ADDR, OUT_ADDR, 0);
+    verdict();
+
+    section("fuse_load");
+    wait_ready("fuse load");
+    model.reset();
+    model.load_reserved(0, 64'h2);
+    model.load_done(0, key0, 1);
+    model.load_reserved(5, 64'h2);
+    model.load_done(5, key5, 1);
+    model.load_reserved(6, 64'h2);
+    model.load_done(6, key6, 1);
+    check_slot("fuse load", 0, 1, LOAD_DONE, 0);
+    check_slot("fuse load", 1, 0, LOAD_FUSE_ERR, 0);
+    check_slot("fuse load", 2, 0, LOAD_REFUSED, 8'h07);
+    check_slot("fuse load", 3, 0, LOAD_REFUSED, 8'h09);
+    check_slot("fuse load", 4, 0, LOAD_REFUSED, 8'h07);
+    check_slot("fuse load", 5, 1, LOAD_DONE, 0);
+    check_slot("fuse load", 6, 1, LOAD_DONE, 0);
+    check_slot("fuse load", 7, 0, LOAD_NONE, 0);
+    reg_read(32'h060, data);
+    if (data[1:0] != 2'b11) msl_tb_report::error($sformatf("FUSE_STATUS 0x%08x", data));
+    verdict();
+
+    section("sign_inline");
+    finish_sign(pending_name, pending_desc, pending_e, pending_d);
+    sign("inline key, odd addresses", 0, 0, key_inline, IN_ADDR_ODD, OUT_ADDR_ODD);
+    sign("inline key zero", 0, 0, 256'h0, IN_ADDR, OUT_ADDR);
+    verdict();
+
+    section("sign_fuse_slot");
+    sign("slot 0", 1, 0, 0, IN_ADDR, OUT_ADDR);
+    sign("slot 5", 1, 5, 0, IN_ADDR_ODD, OUT_ADDR);
+    sign("slot 2, load refused", 1, 2, 0, IN_ADDR, OUT_ADDR);
+    verdict();
+
+    section("other_opcodes");
+    other_job("bus KEY_LOAD", make_desc(8'h08, 8'h00, 0, 9, 1, IN_ADDR, 32, 0, 0));
+    other_job("verify P-256", make_desc(8'h02, 8'h00, 0, 0, 2, IN_ADDR, 160, 0, 0));
+    other_job("keygen P-256", make_desc(8'h03, 8'h00, 0, 0, 3, IN_ADDR, 32, OUT_ADDR, 64));
+    other_job("ECDH P-256", make_desc(8'h04, 8'h00, 0, 0, 4, IN_ADDR, 96, OUT_ADDR, 32));
+    other_job("X25519", make_desc(8'h05, 8'h03, 0, 0, 5, IN_ADDR, 64, OUT_ADDR, 32));
+    other_job("RSA CRT sign", make_desc(8'h06, 8'h04, 1, 0, 6, IN_ADDR, 256, OUT_ADDR, 256));
+    other_job("RSA public", make_desc(8'h07, 8'h04, 0, 0, 7, IN_ADDR, 516, OUT_ADDR, 256));
+    other_job("sign P-384", make_desc(8'h01, 8'h01, 0, 0, 8, IN_ADDR, 96, OUT_ADDR, 96));
+    other_job("bad opcode", make_desc(8'h09, 8'h00, 0, 0, 9, IN_ADDR, 64, OUT_ADDR, 64));
+    other_job("bad length", make_desc(8'h01, 8'h00, 0, 0, 10, IN_ADDR, 60, OUT_ADDR, 64));
+    verdict();
+
+    section("window_range");
+    begin
+      desc_t desc;
+      // operands past the window end and a result past the window end
+      desc = make_desc(8'h01, 8'h00, 0, 0, 11, 'hFF0, 64, OUT_ADDR, 64);
+      write_desc(desc);
+      ring();
+      wait_done("operand past the window", status);
+      check_status("operand past the window", status, 8'h09);
+      desc = make_desc(8'h01, 8'h00, 0, 0, 12, FUSE_SPACE_BASE + 64'(KEY_WORD_BASE * 8), 64,
+                       OUT_ADDR, 64);
+      write_desc(desc);
+      ring();
+      wait_done("fuse space from the bus", status);
+      check_status("fuse space from the bus", status, 8'h09);
+    end
+    verdict();
+
+    section("window_busy");
+    window_get('h800, 8, saved);
+    sign("sign with window writes", 0, 0, key_inline, IN_ADDR, OUT_ADDR, 0);
+    repeat (300) @(negedge clk);
+    bytes = {8'h11, 8'h22, 8'h33, 8'h44, 8'h55, 8'h66, 8'h77, 8'h88};
+    window_put('h800, bytes, 2'b10);
+    reg_write(32'h000, 32'hFFFF_FFFF, 2'b10);
+    ring(2'b10);
+    reg_read(32'h044, data);
+    if (!data[0]) msl_tb_report::error("window busy: BUSY not set during the job");
+    finish_sign(pending_name, pending_desc, pending_e, pending_d);
+    window_get('h800, 8, bytes);
+    if (bytes != saved) msl_tb_report::error("window busy: a refused write changed the window");
+    verdict();
+
+    section("irq_back_to_back");
+    reg_write(32'h048, 32'h1);
+    reg_write(32'h04C, 32'h1);
+    for (int j = 0; j < 2; j++) begin
+      sign($sformatf("back to back %0d", j), 1, 6, 0, IN_ADDR, OUT_ADDR, 0);
+      for (int w = 0; w < JOB_LIMIT && !irq; w++) @(negedge clk);
+      if (!irq) msl_tb_report::error("irq not raised at completion");
+      finish_sign(pending_name, pending_desc, pending_e, pending_d);
+      reg_read(32'h04C, data);
+      if (!data[0]) msl_tb_report::error("IRQ_STATUS clear with irq high");
+      reg_write(32'h04C, 32'h1);
+      repeat (2) @(negedge clk);
+      if (irq) msl_tb_report::error("irq still high after the clear");
+    end
+    reg_write(32'h048, 32'h0);
+    verdict();
+
+    section("tamper_job");
+    sign("tamper in a slot job", 1, 0, 0, IN_ADDR, OUT_ADDR, 0);
+    for (int w = 0; w < JOB_LIMIT && !dut.u_engine.eng.busy; w++) @(negedge clk);
+    repeat (5000) @(negedge clk);
+    tamper = 1'b1;
+    model.tamper = 1;
+    wait_done("tamper in a slot job", status);
+    check_status("tamper in a slot job", status, 8'h0E);
+    repeat (600) @(negedge clk);
+    for (int s = 0; s < NUM_SLOTS; s++) model.zeroize(s);
+    check_slot("after tamper", 0, 0, LOAD_DONE, 0);
+    check_slot("after tamper", 5, 0, LOAD_DONE, 0);
+    sign("slot job while tamper is high", 1, 5, 0, IN_ADDR, OUT_ADDR);
+    tamper = 1'b0;
+    model.tamper = 0;
+    sign("slot job after tamper", 1, 0, 0, IN_ADDR, OUT_ADDR);
+    sign("inline key after tamper", 0, 0, key_inline, IN_ADDR, OUT_ADDR);
+    verdict();
+
+    // second reset, tamper while the loader's second KEY_LOAD runs on the engine
+    section("tamper_load");
+    fuse_clear();
+    fuse_key(0, key0);
+    fuse_key(1, key5);
+    fuse_key(2, key6);
+    reset_block("second reset");
+    // KEY_LOAD of a P-256 key is staged and checked by the dispatcher without
+    // an engine program, so the tamper lands while its key words are read
+    for (int w = 0; w < LOAD_LIMIT && !(dut.u_fuse.slot == 5'd1 && dut.stage_fuse.req_valid); w++)
+      @(negedge clk);
+    if (dut.u_fuse.slot != 5'd1)
+      msl_tb_report::error("tamper load: key material of slot 1 never read");
+    tamper = 1'b1;
+    repeat (50) @(negedge clk);
+    tamper = 1'b0;
+    wait_ready("tamper load");
+    check_slot("tamper load", 0, 0, LOAD_DONE, 0);
+    check_slot("tamper load", 1, 0, LOAD_REFUSED, 8'h0E);
+    check_slot("tamper load", 2, 0, LOAD_REFUSED, 8'h0E);
+    check_slot("tamper load", 9, 0, LOAD_REFUSED, 8'h0E);
+    model.reset();
+    sign("slot job after load tamper", 1, 0, 0, IN_ADDR, OUT_ADDR);
+    sign("inline key after load tamper", 0, 0, key_inline, IN_ADDR, OUT_ADDR);
+    verdict();
+
+    // Every engine run here is a P-256 sign. Runs cut short by tamper end
+    // ABORTED and are left out of the figure.
+    section("sign_cycles");
+    begin
+      longint least = -1;
+      longint most = -1;
+      int complete = 0;
+      foreach (eng_run_cycles[i]) begin
+        if (!eng_run_ok[i]) continue;
+        complete++;
+        if (least < 0 || eng_run_cycles[i] < least) least = eng_run_cycles[i];
+        if (eng_run_cycles[i] > most) most = eng_run_cycles[i];
+      end
+      $display(
+          "MEASURE P-256 sign dispatch to done: min %0d max %0d spread %0d cycles over %0d runs, target at most %0d",
+          least, most, most - least, complete, SIGN_CYCLES_TARGET);
+      if (complete < 8) msl_tb_report::error($sformatf("only %0d complete sign runs", complete));
+      if (most != least) msl_tb_report::error("sign run length varies");
+      if (most > SIGN_CYCLES_TARGET) msl_tb_report::error("sign run length over target");
+    end
+    verdict();
+
+    $fclose(signature_file);
+    $display("TEST rot_all %s %0d errors", msl_tb_report::errors == 0 ? "PASS" : "FAIL",
+             msl_tb_report::errors);
+  endtask
+
+  initial begin
+    run();
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,55 @@
+# Root-of-trust build: lint, elaboration and the top-level test of msl_pke_rot
+ROT_F := rtl/msl_pke_rot.f
+ROT_CHK_F := rtl/msl_pke_rot_chk.f
+ROT_TB_DIR := $(BUILD)/rot
+ROT_VFLAGS := --binary --timing --assert -O2 -LDFLAGS -lcrypto -j $(JOBS) \
+              -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+              --x-assign unique --x-initial unique -Wno-fatal -Irtl/pkg -Idv/common -Idv/tb
+ROT_TB_SOURCES := dv/common/msl_ossl_pkg.sv dv/common/msl_ossl_dpi.c dv/rot/msl_rot_tb_pkg.sv \
+                  dv/rot/msl_rot_tb_top.sv
+
+TESTS += test-rot
+
+.PHONY: lint-rot elab-rot test-rot
+
+lint-rot:
+	$(VERILATOR) --lint-only -Wall --top-module msl_pke_rot rtl/lint/verilator.vlt -f $(ROT_F) -f $(ROT_CHK_F)
+	$(SLANG) --top msl_pke_rot -f $(ROT_F) -f $(ROT_CHK_F)
+
+test-rot:
+	@mkdir -p $(ROT_TB_DIR)
+	@rm -f $(ROT_TB_DIR)/rot_signatures.txt
+	@BUILD=$(BUILD) scripts/run_test.sh $@ bash -c 'set -o pipefail && \
+	  $(VERILATOR) $(ROT_VFLAGS) --top-module msl_rot_tb_top --Mdir $(ROT_TB_DIR)/obj -o msl_rot_tb_top \
+	    -f $(ROT_F) -f $(ROT_CHK_F) $(ROT_TB_SOURCES) >$(ROT_TB_DIR)/build.log 2>&1 || \
+	    { tail -20 $(ROT_TB_DIR)/build.log; echo "TEST rot_build FAIL Verilator build"; exit 0; }; \
+	  $(ROT_TB_DIR)/obj/msl_rot_tb_top +verilator+rand+reset+2 +verilator+seed+1 \
+	    +signatures=$(ROT_TB_DIR)/rot_signatures.txt | tee $(ROT_TB_DIR)/sim.log; \
+	  failures=$$(grep -c "Assertion failed" $(ROT_TB_DIR)/sim.log); \
+	  if [ "$$failures" -eq 0 ]; then echo "TEST rot_assertions PASS"; \
+	  else echo "TEST rot_assertions FAIL $$failures assertion failures"; fi; \
+	  python3 dv/scripts/check_signatures.py --name rot_python_verify --min-count 8 $(ROT_TB_DIR)/rot_signatures.txt'
+
+# Elaboration of the RoT top. The engine's plain-port leaves are black boxes here,
+# because make elab reads one engine whole and checks them there. The report
+# script is the one make elab uses.
+ROT_ELAB_DIR := $(BUILD)/elab_rot
+ROT_ELAB_LEAVES := msl_mmul_acc msl_mmul_lane msl_mmul_csa msl_mmul_resolve msl_mmul_quot msl_mmul_low \
+                   msl_mmul_drain msl_mmul_load msl_addsub_slots msl_addsub_arith msl_ram_1r1w
+
+elab-rot:
+	@mkdir -p $(ROT_ELAB_DIR)
+	@rm -f $(ROT_ELAB_DIR)/*.txt $(ROT_ELAB_DIR)/*.ys
+	$(YOSYS) -q -l $(ROT_ELAB_DIR)/read.log -p "\
+	  read_slang --keep-hierarchy $(addprefix --blackboxed-module ,$(ROT_ELAB_LEAVES)) --top msl_pke_rot -f $(ROT_F); \
+	  hierarchy -check -top msl_pke_rot; proc; opt_clean; \
+	  tee -q -o $(ROT_ELAB_DIR)/latches.txt select -list t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; \
+	  tee -q -o $(ROT_ELAB_DIR)/modules.txt ls; \
+	  write_rtlil $(ROT_ELAB_DIR)/rot.il"
+	@grep -E '^\s+\S' $(ROT_ELAB_DIR)/modules.txt | grep -v 'modules:' | awk '{print $$1}' \
+	  | grep -v -x -F $(addprefix -e ,$(ROT_ELAB_LEAVES)) >$(ROT_ELAB_DIR)/module_list.txt
+	@{ echo "read_rtlil $(ROT_ELAB_DIR)/rot.il"; \
+	  sed 's/[][]/?/g; s|.*|tee -q -a $(ROT_ELAB_DIR)/check_rot.txt check &|' $(ROT_ELAB_DIR)/module_list.txt; \
+	} >$(ROT_ELAB_DIR)/check.ys
+	$(YOSYS) -q -l $(ROT_ELAB_DIR)/check.log -s $(ROT_ELAB_DIR)/check.ys >/dev/null
+	python3 scripts/elab_report.py $(ROT_ELAB_DIR)
