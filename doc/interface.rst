@@ -693,3 +693,254 @@ Requests that meet
      - Job ends TAMPER, except jobs dropped by an FLR
    * - Completion write error and younger jobs of the queue
      - They retire without completions and are counted in ``DROPPED``
+
+Root-of-trust build
+===================
+
+``msl_pke_rot`` is the build for the chip's boot security processor. It has
+one engine and no queue manager, DMA or AXI4 master. Software writes the
+operands into a 4 KiB operand window on the AXI4-Lite port, writes one
+descriptor into registers and rings a doorbell. The dispatcher stages the
+operands from the window, the engine runs the job, and the result is written
+back into the window. The block then sets ``DONE``, records the completion in
+registers and raises ``irq`` if it is enabled. Key slots are loaded only from
+fuses, by a loader that runs after reset.
+
+The dispatcher, key store, entropy buffer and engine are the units of the DPU
+build, so decode, range checks, status codes and the timing of every program
+are as specified above. A job runs from dispatch to done in the same number of
+cycles as in the DPU build (P-256 ECDSA sign: 50,000 cycles, measured by
+``make test-rot``, target at most 60,000).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - Clock and synchronous reset, active low
+   * - ``s_axil_*``
+     - slave
+     - AXI4-Lite port: 13-bit address, 32-bit data, ``awprot`` and ``arprot``
+       ignored
+   * - ``fuse_req_valid``, ``fuse_req_ready``, ``fuse_req_addr[15:0]``
+     - out/in/out
+     - Fuse read request, one 64-bit fuse word per request
+   * - ``fuse_rsp_valid``, ``fuse_rsp_data[63:0]``, ``fuse_rsp_err``
+     - in
+     - Fuse read response, with an error flag
+   * - ``irq``
+     - out
+     - Level, a completion is pending and its interrupt is enabled
+   * - ``entropy_valid``, ``entropy_ready``, ``entropy_data[63:0]``
+     - in/out
+     - Entropy stream, as in ``msl_pke``
+   * - ``tamper``
+     - in
+     - Level, tamper detected
+
+While ``rst_n`` is low, every ready output, ``s_axil_bvalid``,
+``s_axil_rvalid``, ``fuse_req_valid`` and ``irq`` are low. In the first cycle
+after reset the register port accepts accesses, and all registers and the
+window's access rules hold. The window contents are unknown after reset.
+
+Register map
+------------
+
+Addresses ``0x0000`` to ``0x0FFF`` hold the registers below and ``0x1000`` to
+``0x1FFF`` the operand window. Register accesses follow the rules of the DPU
+register map: 32-bit registers, ``addr[1:0]`` ignored, a write with ``wstrb``
+other than ``4'hF`` ignored, unlisted offsets read zero and ignore writes. The
+exceptions are the refused writes below, which get SLVERR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 10 55
+
+   * - Offset
+     - Register
+     - Access
+     - Fields
+   * - ``0x000 + 4*i``
+     - ``DESC[i]`` (i = 0..15)
+     - RW
+     - Bytes 4i..4i+3 of the 64-byte descriptor. Refused while ``BUSY``
+   * - ``0x040``
+     - ``DOORBELL``
+     - WO
+     - [0] ``START``. Writing 1 submits the descriptor. A write of 1 while
+       ``BUSY`` is refused
+   * - ``0x044``
+     - ``STATUS``
+     - RO
+     - [0] ``BUSY``, [1] ``DONE``, [2] ``READY``, [3] ``TAMPER`` (the input
+       level), [4] ``LOADING``
+   * - ``0x048``
+     - ``IRQ_ENABLE``
+     - RW
+     - [0] drive ``irq`` from ``IRQ_STATUS``
+   * - ``0x04C``
+     - ``IRQ_STATUS``
+     - RW1C
+     - [0] ``CPL`` set at every completion, cleared by writing 1
+   * - ``0x050``
+     - ``CPL_TAG``
+     - RO
+     - ``TAG`` of the last completed descriptor
+   * - ``0x054``
+     - ``CPL_STATUS``
+     - RO
+     - [7:0] status code of the last completed job
+   * - ``0x060``
+     - ``FUSE_STATUS``
+     - RO
+     - [0] ``LOAD_DONE``, [1] ``LOAD_ERROR`` (some slot ended with load
+       result 2 or 3)
+   * - ``0x080 + 4*s``
+     - ``SLOT_STATUS[s]`` (s = 0..31)
+     - RO
+     - [0] ``VALID``, [7:4] ``KEY_TYPE``, [9:8] ``LOAD_RESULT``, [23:16]
+       ``LOAD_STATUS``
+   * - ``0xF00``
+     - ``BLOCK_ID``
+     - RO
+     - ``0x4D535201``
+
+All registers reset to zero. ``READY`` rises when the scrub after reset and
+the fuse loader are done, and ``LOADING`` is its complement. ``irq`` is
+``IRQ_STATUS.CPL`` and ``IRQ_ENABLE`` registered, so it follows them one cycle
+later.
+
+``LOAD_RESULT`` gives the outcome of the fuse loader for the slot.
+``LOAD_STATUS`` holds the KEY_LOAD job's status code when ``LOAD_RESULT`` is
+3. ``VALID`` and ``KEY_TYPE`` are the key store's view, so a slot that was
+loaded and later zeroized by tamper reads ``VALID`` 0 and ``LOAD_RESULT`` 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Result
+     - Meaning
+   * - 0
+     - No image (``PRESENT`` clear), or the loader has not reached the slot
+   * - 1
+     - Loaded, the KEY_LOAD completed SUCCESS
+   * - 2
+     - The header read returned ``fuse_rsp_err``
+   * - 3
+     - Not loaded, ``LOAD_STATUS`` gives the reason (INVALID_INPUT for a key
+       outside 0 < d < n, DMA_ERROR for a key material read error,
+       INVALID_SIZE, INVALID_LENGTH or NOT_SUPPORTED for a bad header, TAMPER)
+
+Jobs
+----
+
+Software writes the operands into the window, the descriptor into ``DESC``,
+and 1 to ``DOORBELL``. ``BUSY`` is set and ``DONE`` cleared by the doorbell
+write. The job is handed to the dispatcher once ``READY`` is set, so a
+doorbell rung before the fuse loader is done is kept. When the job ends,
+``BUSY`` clears, ``DONE`` sets, ``CPL_TAG`` and ``CPL_STATUS`` are written and
+``IRQ_STATUS.CPL`` is set. One job is open at a time.
+
+The descriptor is the one of the DPU build. ``IN_ADDR`` and ``OUT_ADDR`` are
+byte offsets into the window, at any byte alignment. An operand or result
+field that does not lie wholly inside the window ends the job DMA_ERROR, and
+such a result field writes nothing. Bus jobs run as function 1, so a KEY_LOAD
+from the bus ends PERMISSION, and only slots loaded from fuses (owner mask
+bit 1) can be named with ``KEY_IN_SLOT``.
+
+Operand window
+--------------
+
+Window byte b is at register address ``0x1000 + b``. Reads return the bytes
+in the usual little-endian lanes. Writes honour ``wstrb`` per byte, so an
+operand can be placed at any byte offset. Operands are big-endian byte
+strings, as in the DPU build.
+
+While ``BUSY`` is set, a window write is refused with SLVERR and leaves the
+window unchanged, because the job may be staging from it or unloading into it.
+Window reads are served at any time. A read during a job returns the bytes
+at that moment, and a result field is complete only once ``DONE`` is set.
+Fuse contents never appear in the window.
+
+Fuse port and loader
+--------------------
+
+A fuse request is held until ``fuse_req_ready``. The block has at most one
+request outstanding and takes the response, one cycle of ``fuse_rsp_valid``,
+whenever it comes. ``fuse_req_addr`` is a 64-bit word address. Byte b of the
+fuse space is byte ``b mod 8`` (bits ``8*(b mod 8)+7`` to ``8*(b mod 8)``) of
+word ``b / 8``.
+
+Word s (s = 0..31) is the image header of slot s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - ``SIZE``
+     - Size code of the key, as in the descriptor
+   * - 31:16
+     - ``KEY_BYTES``
+     - Length of the key material in bytes, the KEY_LOAD ``IN_LEN``
+   * - 47:32
+     - ``KEY_WORD``
+     - Fuse word of the first byte of the key material, a big-endian byte
+       string in the format of the KEY_LOAD input buffer
+   * - 63
+     - ``PRESENT``
+     - The slot has an image
+
+Other bits are ignored. After the scrub that follows reset, the loader visits
+slots 0 to 31 in order. It reads the header. On a read error it records result
+2. With ``PRESENT`` clear it goes on to the next slot. Otherwise it submits a
+KEY_LOAD as function 0 with ``SLOT`` = s, ``SIZE`` and ``IN_LEN`` from the
+header, an owner mask of function 1 and the key material as its input, waits
+for its end and records the result. The dispatcher reads the key material from
+the fuse port itself, so the decode and the load checks of the DPU build apply
+unchanged (0 < d < n for EC keys, lengths, sizes). A read error on any key
+word ends the load DMA_ERROR and the slot stays empty.
+
+Tamper
+------
+
+Tamper acts as in the DPU build: a running job ends TAMPER with no result
+written, the context and every slot are zeroized, and while ``tamper`` is
+high jobs with ``KEY_IN_SLOT`` end TAMPER at decode. Slots are zeroized only
+by tamper and reset. A tamper during fuse loading ends the load in flight
+TAMPER, and the loader loads no further slot until the next reset. It records
+result 3 with TAMPER for the slot in flight and for every later slot, and then
+sets ``READY``.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Window write while ``BUSY``
+     - SLVERR, window unchanged
+   * - ``DESC`` write, or a write of 1 to ``DOORBELL``, while ``BUSY``
+     - SLVERR, ignored, the running job is not affected
+   * - Doorbell before ``READY``
+     - Kept, the job starts when the loader is done
+   * - Completion and a write of 1 to ``IRQ_STATUS`` in one cycle
+     - ``CPL`` stays set
+   * - Window write and a staging read or result write of the same word
+     - Cannot meet, the window write is refused while ``BUSY``
+   * - Tamper and a fuse load in flight
+     - The load ends TAMPER, no later slot is loaded before reset

@@ -139,4 +139,62 @@
 #define MSL_PKE_STS_TAMPER 0x0Eu
 #define MSL_PKE_STS_NOT_SUPPORTED 0x0Fu
 
+/* ROOT-OF-TRUST BUILD (msl_pke_rot) */
+#define MSL_ROT_DESC(i) (4u * (unsigned)(i))
+#define MSL_ROT_DESC_WORDS 16u
+#define MSL_ROT_DOORBELL 0x040u
+#define MSL_ROT_STATUS 0x044u
+#define MSL_ROT_IRQ_ENABLE 0x048u
+#define MSL_ROT_IRQ_STATUS 0x04Cu
+#define MSL_ROT_CPL_TAG 0x050u
+#define MSL_ROT_CPL_STATUS 0x054u
+#define MSL_ROT_FUSE_STATUS 0x060u
+#define MSL_ROT_SLOT_STATUS(s) (0x080u + 4u * (unsigned)(s))
+#define MSL_ROT_BLOCK_ID 0xF00u
+#define MSL_ROT_BLOCK_ID_VALUE 0x4D535201u
+
+#define MSL_ROT_DOORBELL_START (1u << 0)
+
+#define MSL_ROT_STATUS_BUSY (1u << 0)
+#define MSL_ROT_STATUS_DONE (1u << 1)
+#define MSL_ROT_STATUS_READY (1u << 2)
+#define MSL_ROT_STATUS_TAMPER (1u << 3)
+#define MSL_ROT_STATUS_LOADING (1u << 4)
+
+#define MSL_ROT_IRQ_CPL (1u << 0)
+
+#define MSL_ROT_CPL_STATUS_MASK 0xFFu
+
+#define MSL_ROT_FUSE_STATUS_LOAD_DONE (1u << 0)
+#define MSL_ROT_FUSE_STATUS_LOAD_ERROR (1u << 1)
+
+#define MSL_ROT_SLOT_VALID (1u << 0)
+#define MSL_ROT_SLOT_KEY_TYPE_SHIFT 4
+#define MSL_ROT_SLOT_KEY_TYPE_MASK 0xFu
+#define MSL_ROT_SLOT_LOAD_RESULT_SHIFT 8
+#define MSL_ROT_SLOT_LOAD_RESULT_MASK 0x3u
+#define MSL_ROT_SLOT_LOAD_STATUS_SHIFT 16
+#define MSL_ROT_SLOT_LOAD_STATUS_MASK 0xFFu
+
+#define MSL_ROT_LOAD_NONE 0u
+#define MSL_ROT_LOAD_DONE 1u
+#define MSL_ROT_LOAD_FUSE_ERROR 2u
+#define MSL_ROT_LOAD_REFUSED 3u
+
+/* Operand window: byte b at MSL_ROT_WINDOW + b, descriptors name b */
+#define MSL_ROT_WINDOW 0x1000u
+#define MSL_ROT_WINDOW_BYTES 0x1000u
+
+/* Fuse image header, word s of the fuse space for slot s */
+#define MSL_ROT_FUSE_SIZE_SHIFT 0
+#define MSL_ROT_FUSE_SIZE_MASK 0xFFull
+#define MSL_ROT_FUSE_KEY_BYTES_SHIFT 16
+#define MSL_ROT_FUSE_KEY_BYTES_MASK 0xFFFFull
+#define MSL_ROT_FUSE_KEY_WORD_SHIFT 32
+#define MSL_ROT_FUSE_KEY_WORD_MASK 0xFFFFull
+#define MSL_ROT_FUSE_PRESENT (1ull << 63)
+
+/* Function of bus jobs, and the owner of fuse-loaded slots */
+#define MSL_ROT_BUS_FUNC 1u
+
 #endif

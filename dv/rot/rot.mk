@@ -20,6 +20,8 @@ test-rot:
 	@mkdir -p $(ROT_TB_DIR)
 	@rm -f $(ROT_TB_DIR)/rot_signatures.txt
 	@BUILD=$(BUILD) scripts/run_test.sh $@ bash -c 'set -o pipefail && \
+	  { gcc -std=c11 -Wall -Werror -Isw -o $(ROT_TB_DIR)/regs_header_check dv/rot/rot_regs_header_check.c && \
+	    $(ROT_TB_DIR)/regs_header_check || echo "TEST rot_regs_header FAIL check does not build or run"; } && \
 	  $(VERILATOR) $(ROT_VFLAGS) --top-module msl_rot_tb_top --Mdir $(ROT_TB_DIR)/obj -o msl_rot_tb_top \
 	    -f $(ROT_F) -f $(ROT_CHK_F) $(ROT_TB_SOURCES) >$(ROT_TB_DIR)/build.log 2>&1 || \
 	    { tail -20 $(ROT_TB_DIR)/build.log; echo "TEST rot_build FAIL Verilator build"; exit 0; }; \

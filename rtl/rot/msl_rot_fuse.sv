@@ -107,7 +107,11 @@ module msl_rot_fuse
         L_HEADER_WAIT: begin
           if (fuse_rsp_valid) begin
             header <= fuse_rsp_data;
-            if (fuse_rsp_err) begin
+            if (tamper_seen || tamper) begin
+              result[slot]      <= LOAD_REFUSED;
+              load_status[slot] <= STS_TAMPER;
+              state             <= L_NEXT;
+            end else if (fuse_rsp_err) begin
               result[slot] <= LOAD_FUSE_ERR;
               state        <= L_NEXT;
             end else if (!fuse_rsp_data[HDR_PRESENT]) begin

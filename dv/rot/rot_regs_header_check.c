@@ -1,0 +1,59 @@
+#include <stdio.h>
+
+#include "msl_pke_regs.h"
+
+static int failures;
+
+static void check(const char *name, unsigned long long value, unsigned long long expected) {
+  if (value != expected) {
+    if (failures == 0) printf("TEST rot_regs_header FAIL %s is 0x%llX, expected 0x%llX\n", name, value, expected);
+    failures++;
+  }
+}
+
+#define CHECK(name, expected) check(#name, (unsigned long long)(name), (expected))
+
+int main(void) {
+  // registers
+  CHECK(MSL_ROT_DESC(0), 0x000);
+  CHECK(MSL_ROT_DESC(15), 0x03C);
+  CHECK(MSL_ROT_DOORBELL, 0x040);
+  CHECK(MSL_ROT_STATUS, 0x044);
+  CHECK(MSL_ROT_IRQ_ENABLE, 0x048);
+  CHECK(MSL_ROT_IRQ_STATUS, 0x04C);
+  CHECK(MSL_ROT_CPL_TAG, 0x050);
+  CHECK(MSL_ROT_CPL_STATUS, 0x054);
+  CHECK(MSL_ROT_FUSE_STATUS, 0x060);
+  CHECK(MSL_ROT_SLOT_STATUS(0), 0x080);
+  CHECK(MSL_ROT_SLOT_STATUS(31), 0x0FC);
+  CHECK(MSL_ROT_BLOCK_ID, 0xF00);
+  CHECK(MSL_ROT_BLOCK_ID_VALUE, 0x4D535201);
+
+  // fields
+  CHECK(MSL_ROT_DOORBELL_START, 0x1);
+  CHECK(MSL_ROT_STATUS_BUSY | MSL_ROT_STATUS_DONE | MSL_ROT_STATUS_READY | MSL_ROT_STATUS_TAMPER |
+            MSL_ROT_STATUS_LOADING,
+        0x1F);
+  CHECK(MSL_ROT_IRQ_CPL, 0x1);
+  CHECK(MSL_ROT_FUSE_STATUS_LOAD_DONE | MSL_ROT_FUSE_STATUS_LOAD_ERROR, 0x3);
+  CHECK(MSL_ROT_SLOT_VALID, 0x1);
+  CHECK(MSL_ROT_SLOT_KEY_TYPE_MASK << MSL_ROT_SLOT_KEY_TYPE_SHIFT, 0xF0);
+  CHECK(MSL_ROT_SLOT_LOAD_RESULT_MASK << MSL_ROT_SLOT_LOAD_RESULT_SHIFT, 0x300);
+  CHECK(MSL_ROT_SLOT_LOAD_STATUS_MASK << MSL_ROT_SLOT_LOAD_STATUS_SHIFT, 0xFF0000);
+  CHECK(MSL_ROT_LOAD_NONE, 0);
+  CHECK(MSL_ROT_LOAD_DONE, 1);
+  CHECK(MSL_ROT_LOAD_FUSE_ERROR, 2);
+  CHECK(MSL_ROT_LOAD_REFUSED, 3);
+
+  // window and fuse header
+  CHECK(MSL_ROT_WINDOW, 0x1000);
+  CHECK(MSL_ROT_WINDOW_BYTES, 4096);
+  CHECK(MSL_ROT_FUSE_SIZE_MASK << MSL_ROT_FUSE_SIZE_SHIFT, 0xFFull);
+  CHECK(MSL_ROT_FUSE_KEY_BYTES_MASK << MSL_ROT_FUSE_KEY_BYTES_SHIFT, 0xFFFF0000ull);
+  CHECK(MSL_ROT_FUSE_KEY_WORD_MASK << MSL_ROT_FUSE_KEY_WORD_SHIFT, 0xFFFF00000000ull);
+  CHECK(MSL_ROT_FUSE_PRESENT, 0x8000000000000000ull);
+  CHECK(MSL_ROT_BUS_FUNC, 1);
+
+  if (failures == 0) printf("TEST rot_regs_header PASS\n");
+  return 0;
+}
