@@ -125,7 +125,8 @@ module msl_rot_stage_rd
   logic             rsp_err;
   logic             out_take;
 
-  assign pop = (state == R_IDLE) && queue[0].valid;
+  // A request voided in the cycle it would be taken is dropped from the queue instead
+  assign pop = (state == R_IDLE) && queue[0].valid && !(rd.void_valid && (rd.void_id == queue[0].id));
   assign rsp_valid = window.rsp_valid || fuse.rsp_valid;
   assign rsp_data = window.rsp_valid ? window.rsp_data : fuse.rsp_data;
   assign rsp_err = window.rsp_valid ? window.rsp_err : fuse.rsp_err;
@@ -160,7 +161,11 @@ module msl_rot_stage_rd
       if (rsp_valid) pending <= 1'b0;
 
       case (state)
+        // Words of the last request are cleared, so key material from the fuse
+        // space does not stay in the adapter
         R_IDLE: begin
+          hold     <= '0;
+          out_data <= '0;
           if (pop) begin
             active     <= queue[0];
             pad        <= 3'd0 - queue[0].bytes[2:0];
