@@ -4,7 +4,7 @@ Musala-PKE interface specification
 Musala-PKE executes public-key jobs for 64 host queue pairs. The host writes
 64-byte descriptors into a submission ring (SQ) in its memory and rings a
 doorbell. The block fetches each descriptor over its AXI4 master, reads the
-operands, runs the job on one of four engines, writes the result, and then
+operands, runs the job on one of its engines, writes the result, and then
 writes a 16-byte completion into the queue's completion ring (CQ) and raises an
 interrupt request. Each queue pair is bound to one PCIe function (the PF,
 function 0, or one of 63 VFs), and every AXI request carries that function's
@@ -61,6 +61,10 @@ rising edge of ``clk``.
    * - ``tamper``
      - in
      - Level, tamper detected
+
+The parameter ``NUM_ENGINES`` sets the number of engines, from 1 to 4. The DPU
+build uses 4. Ports, registers and the timing of one job are the same for every
+count.
 
 Every stream and AXI channel uses the usual valid/ready rule: a source holds
 valid and payload stable until the handshake, and ready may depend on valid.
@@ -610,7 +614,7 @@ are outstanding.
 
 ID 0 is used by descriptor fetches and completion writes. Staging reads and
 result writes of context c of engine e use ID ``1 + 2*e + c``, and the key
-material of a KEY_LOAD is read with ID 9. All read bursts
+material of a KEY_LOAD is read with ID 9, whatever ``NUM_ENGINES`` is. All read bursts
 of one job's staging use one ID, so their data returns in order. The AXI
 request sequence of a job (addresses, lengths, IDs, strobes and order) depends
 only on its descriptor, never on key or operand values.

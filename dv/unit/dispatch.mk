@@ -7,9 +7,10 @@ DISPATCH_SOURCES := $(wildcard rtl/pkg/*.sv rtl/if/*.sv rtl/lib/*.sv rtl/host/ms
                     rtl/host/msl_keystore*.sv rtl/chk/msl_dispatch*.sv rtl/chk/msl_keystore*.sv \
                     dv/unit/dispatch/tb_*.sv dv/unit/dispatch/tb_*.svh)
 
-TESTS += test-dispatch test-keystore test-pke-smoke
+TESTS += test-dispatch test-dispatch-one-engine test-keystore test-pke-smoke
 
-.PHONY: test-dispatch test-keystore test-pke-smoke dispatch-bench pke-smoke-bench
+.PHONY: test-dispatch test-dispatch-one-engine test-keystore test-pke-smoke dispatch-bench \
+        dispatch-one-bench pke-smoke-bench
 
 $(DISPATCH_TB): $(DISPATCH_SOURCES) rtl/common.f rtl/host/dispatch.f rtl/host/dispatch_chk.f
 	$(VERILATOR) $(DISPATCH_VFLAGS) -Idv/unit/dispatch \
@@ -24,6 +25,22 @@ dispatch-bench:
 
 test-dispatch: dispatch-bench
 	@scripts/run_test.sh $@ $(DISPATCH_TB) +group=dispatch +seed=$(SEED)
+
+# The same bench on a one-engine dispatcher
+DISPATCH_ONE_TB := $(DISPATCH_BUILD)/obj_one/Vtb_dispatch
+
+$(DISPATCH_ONE_TB): $(DISPATCH_SOURCES) rtl/common.f rtl/host/dispatch.f rtl/host/dispatch_chk.f
+	$(VERILATOR) $(DISPATCH_VFLAGS) -Idv/unit/dispatch -GNUM_ENGINES=1 \
+	  --top-module tb_dispatch -Mdir $(DISPATCH_BUILD)/obj_one -o Vtb_dispatch rtl/lint/verilator.vlt \
+	  -f rtl/common.f -f rtl/lib/lib_chk.f -f rtl/host/dispatch.f -f rtl/host/dispatch_chk.f \
+	  dv/unit/dispatch/tb_engine_model.sv dv/unit/dispatch/tb_dispatch.sv
+
+dispatch-one-bench:
+	@mkdir -p $(DISPATCH_BUILD)
+	@$(MAKE) --no-print-directory $(DISPATCH_ONE_TB) > $(DISPATCH_BUILD)/build_one.log 2>&1 || rm -f $(DISPATCH_ONE_TB)
+
+test-dispatch-one-engine: dispatch-one-bench
+	@scripts/run_test.sh $@ $(DISPATCH_ONE_TB) +group=dispatch +seed=$(SEED)
 
 test-keystore: dispatch-bench
 	@scripts/run_test.sh $@ $(DISPATCH_TB) +group=keystore +seed=$(SEED)

@@ -2,7 +2,9 @@
 module msl_dispatch_chk
   import msl_pkg::*;
   import msl_dispatch_pkg::*;
-(
+#(
+    parameter int unsigned NUM_CONTEXTS = MAX_CONTEXTS
+) (
     input logic  clk,
     input logic  rst_n,
     input logic  scrub_done,
@@ -135,15 +137,23 @@ module msl_dispatch_chk
   assert property (@(posedge clk) disable iff (!rst_n) fn_ack |-> fn_valid);
 
   // The staging port never touches the context that the engine runs
+  logic stage_target_running;
+  logic unload_target_running;
+
+  always_comb begin
+    stage_target_running  = 1'b0;
+    unload_target_running = 1'b0;
+    for (int i = 0; i < NUM_CONTEXTS; i++) begin
+      if ({stage_wr_engine, stage_wr_ctx} == ctx_index_t'(i)) stage_target_running = ctx_running[i];
+      if ({unl_rd_engine, unl_rd_ctx} == ctx_index_t'(i)) unload_target_running = ctx_running[i];
+    end
+  end
+
   staging_write_idle_context :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_wr_valid |-> !ctx_running[{
-    stage_wr_engine, stage_wr_ctx
-  }]);
+  assert property (@(posedge clk) disable iff (!rst_n) stage_wr_valid |-> !stage_target_running);
 
   unload_read_idle_context :
-  assert property (@(posedge clk) disable iff (!rst_n) unl_rd_valid |-> !ctx_running[{
-    unl_rd_engine, unl_rd_ctx
-  }]);
+  assert property (@(posedge clk) disable iff (!rst_n) unl_rd_valid |-> !unload_target_running);
 
   for (genvar i = 0; i < NUM_CONTEXTS; i++) begin : g_ctx
     zeroize_idle_context :
@@ -159,7 +169,9 @@ module msl_dispatch_chk
 
 endmodule
 
-bind msl_dispatch msl_dispatch_chk u_msl_dispatch_chk (
+bind msl_dispatch msl_dispatch_chk #(
+    .NUM_CONTEXTS(NUM_CONTEXTS)
+) u_msl_dispatch_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .scrub_done     (scrub_done),

@@ -2,7 +2,10 @@
 module msl_dispatch
   import msl_pkg::*;
   import msl_dispatch_pkg::*;
-(
+#(
+    parameter  int unsigned NUM_ENGINES  = MAX_ENGINES,
+    localparam int unsigned NUM_CONTEXTS = NUM_ENGINES * NUM_CTX
+) (
     input  logic                clk,
     input  logic                rst_n,
     input  logic                tamper,
@@ -22,6 +25,10 @@ module msl_dispatch
   localparam int unsigned END_DECODE = NUM_CONTEXTS + 1;
   localparam logic [REMAINING_BITS-1:0] COST_MAX = '1;
   localparam logic [REMAINING_BITS-1:0] COST_QUEUED = COST_MAX - 1'b1;
+
+  if ((NUM_ENGINES < 1) || (NUM_ENGINES > MAX_ENGINES)) begin : g_bad_engines
+    $error("NUM_ENGINES must be 1 to MAX_ENGINES");
+  end
 
   // TAMPER AND FUNCTION RESET
   logic  tamper_q;
@@ -230,13 +237,13 @@ module msl_dispatch
       for (int e = 0; e < NUM_ENGINES; e++) begin
         logic has_free;
         logic pick;
-        ctx_index_t other;
+        logic other_waiting;
         has_free = ctx_free[NUM_CTX*e] || ctx_free[NUM_CTX*e+1];
         pick = !ctx_free[NUM_CTX*e];
-        other = ctx_index_t'(NUM_CTX * e) + ctx_index_t'(!pick);
+        other_waiting = pick ? ctx_waiting[NUM_CTX*e] : ctx_waiting[NUM_CTX*e+1];
         pick_ctx_q[e] <= pick;
         if (!has_free) cost_q[e] <= COST_MAX;
-        else if (ctx_waiting[other]) cost_q[e] <= COST_QUEUED;
+        else if (other_waiting) cost_q[e] <= COST_QUEUED;
         else if (eng_busy[e])
           cost_q[e] <= (eng_remaining[e] < COST_QUEUED) ? eng_remaining[e] : COST_QUEUED - 1'b1;
         else cost_q[e] <= '0;
@@ -266,7 +273,10 @@ module msl_dispatch
         end
       end
       choice_valid_q <= (best_cost[0] != COST_MAX);
-      choice_ctx_q   <= {best_engine[0], pick_ctx_q[best_engine[0]]};
+      choice_ctx_q   <= {best_engine[0], 1'b0};
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        if (best_engine[0] == engine_t'(e)) choice_ctx_q[0] <= pick_ctx_q[e];
+      end
     end
   end
 
@@ -409,7 +419,9 @@ module msl_dispatch
   assign unload_wr.rsp_ready = 1'b1;
 
   // UNLOADER
-  msl_dispatch_unload u_unload (
+  msl_dispatch_unload #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_unload (
       .clk          (clk),
       .rst_n        (rst_n),
       .unload_req   (ctx_unload_req),

@@ -2,9 +2,11 @@
 package msl_dispatch_pkg;
   import msl_pkg::*;
 
-  localparam int unsigned NUM_CONTEXTS = NUM_ENGINES * NUM_CTX;
-  localparam int unsigned CTX_INDEX_BITS = $clog2(NUM_CONTEXTS);
-  localparam int unsigned ENGINE_BITS = $clog2(NUM_ENGINES);
+  // Context indices, engine numbers and AXI IDs are sized for the largest
+  // build, so a smaller one keeps the same ID map
+  localparam int unsigned MAX_CONTEXTS = MAX_ENGINES * NUM_CTX;
+  localparam int unsigned CTX_INDEX_BITS = $clog2(MAX_CONTEXTS);
+  localparam int unsigned ENGINE_BITS = $clog2(MAX_ENGINES);
   localparam int unsigned GEN_BITS = 16;
 
   typedef logic [CTX_INDEX_BITS-1:0] ctx_index_t;
@@ -12,7 +14,7 @@ package msl_dispatch_pkg;
   typedef logic [GEN_BITS-1:0] gen_t;
 
   // KEY_LOAD staging reads use the first ID above the context IDs
-  localparam axi_id_t KEY_LOAD_ID = axi_id_t'(1 + NUM_CONTEXTS);
+  localparam axi_id_t KEY_LOAD_ID = axi_id_t'(1 + MAX_CONTEXTS);
 
   // P-256 group order n, from the curve constant table
   localparam logic [255:0] P256_ORDER = msl_curve_pkg::CONST_ROM[msl_curve_pkg::C_P256_N][255:0];

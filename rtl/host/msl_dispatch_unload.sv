@@ -2,7 +2,10 @@
 module msl_dispatch_unload
   import msl_pkg::*;
   import msl_dispatch_pkg::*;
-(
+#(
+    parameter  int unsigned NUM_ENGINES  = MAX_ENGINES,
+    localparam int unsigned NUM_CONTEXTS = NUM_ENGINES * NUM_CTX
+) (
     input logic clk,
     input logic rst_n,
 
@@ -66,6 +69,7 @@ module msl_dispatch_unload
   logic                          halted;
   ctx_index_t                    pick;
   logic                          pick_valid;
+  djob_t                         pick_job;
   row_t                          engine_row;
   logic                          data_beat;
   logic                          req_shown;  // request presented, held until accepted
@@ -75,16 +79,27 @@ module msl_dispatch_unload
   always_comb begin
     pick       = '0;
     pick_valid = 1'b0;
+    pick_job   = '0;
     for (int i = NUM_CONTEXTS - 1; i >= 0; i--) begin
       if (unload_req[i]) begin
         pick       = ctx_index_t'(i);
         pick_valid = 1'b1;
+        pick_job   = ctx_job[i];
       end
     end
   end
 
-  assign halted = ctx_halted[ctx];
-  assign engine_row = rd_data[ctx[CTX_INDEX_BITS-1:1]];
+  // Selected by compare, because the index is wider than the built arrays
+  always_comb begin
+    halted = 1'b0;
+    engine_row = '0;
+    for (int i = 0; i < NUM_CONTEXTS; i++) begin
+      if (ctx == ctx_index_t'(i)) halted = ctx_halted[i];
+    end
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (ctx[CTX_INDEX_BITS-1:1] == engine_t'(e)) engine_row = rd_data[e];
+    end
+  end
   assign data_beat = wr_data_valid && wr_data_ready;
 
   // SEQUENCE
@@ -113,11 +128,9 @@ module msl_dispatch_unload
         U_IDLE: begin
           if (pick_valid) begin
             ctx <= pick;
-            job <= ctx_job[pick];
-            two_fields <= (ctx_job[pick].op == OP_ECDSA_SIGN) || (ctx_job[pick].op == OP_EC_KEYGEN);
-            second_lo <= {1'b0, ctx_job[pick].out_addr[31:0]} + 33'(field_bytes(
-                ctx_job[pick].size
-            ));
+            job <= pick_job;
+            two_fields <= (pick_job.op == OP_ECDSA_SIGN) || (pick_job.op == OP_EC_KEYGEN);
+            second_lo <= {1'b0, pick_job.out_addr[31:0]} + 33'(field_bytes(pick_job.size));
             state <= U_READ_FIRST;
           end
         end

@@ -5,7 +5,7 @@ package msl_pkg;
   localparam int unsigned NUM_FUNCS = 64;
   localparam int unsigned NUM_QUEUES = 64;
   localparam int unsigned NUM_JOBS = 16;
-  localparam int unsigned NUM_ENGINES = 4;
+  localparam int unsigned MAX_ENGINES = 4;  // AXI ID map and context indices are sized for this
   localparam int unsigned NUM_CTX = 2;  // contexts per engine
   localparam int unsigned NUM_SLOTS = 32;
   localparam int unsigned SLOT_WORDS = 384;

@@ -1,7 +1,9 @@
 // Public-key offload block, DPU build
 module msl_pke
   import msl_pkg::*;
-(
+#(
+    parameter int unsigned NUM_ENGINES = MAX_ENGINES
+) (
     input logic clk,
     input logic rst_n,
 
@@ -231,7 +233,9 @@ module msl_pke
   );
 
   // DISPATCHER
-  msl_dispatch u_dispatch (
+  msl_dispatch #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_dispatch (
       .clk           (clk),
       .rst_n         (rst_n),
       .tamper        (tamper),

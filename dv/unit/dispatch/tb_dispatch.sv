@@ -1,5 +1,7 @@
 // Dispatcher and key store bench with models of the queue manager, DMA, entropy and engines
-module tb_dispatch;
+module tb_dispatch #(
+    parameter int unsigned NUM_ENGINES = msl_pkg::MAX_ENGINES
+);
   import msl_pkg::*;
   import msl_dispatch_pkg::*;
 
@@ -41,7 +43,9 @@ module tb_dispatch;
   logic ctx_scrub_done;
   logic [NUM_ENGINES-1:0] conflict;
 
-  msl_dispatch u_dispatch (
+  msl_dispatch #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_dispatch (
       .clk           (clk),
       .rst_n         (rst_n),
       .tamper        (tamper),

@@ -308,7 +308,9 @@
     for (int j = 0; j < 6; j++) wait_end(job_t'(j), timed_out);
     for (int i = 0; i < rd_ids.size(); i += 2) first_ids.push_back(rd_ids[i]);
     check(first_ids.size() == 6, $sformatf("%0d staged jobs, expected 6: %p", first_ids.size(), rd_ids));
-    if (first_ids.size() == 6) begin
+
+    // The expected order holds for the four-engine build only
+    if (first_ids.size() == 6 && NUM_ENGINES == 4) begin
       check(first_ids[0] == 1 && first_ids[1] == 3 && first_ids[2] == 5 && first_ids[3] == 7,
             "idle engines not taken in index order");
       check(first_ids[4] == 4, $sformatf("job 4 staged on ID %0d, expected 4 (engine 1 ends first)", first_ids[4]));
@@ -319,7 +321,7 @@
       check(get_field(RESULT_BASE + 64 * j + 32) == e_with(8'h00, (j < 4) ? lengths[j] : 8'd0),
             $sformatf("job %0d result", j));
     end
-    check(end_cycle[4] < end_cycle[0], "short job on the soonest engine did not finish first");
+    if (NUM_ENGINES == 4) check(end_cycle[4] < end_cycle[0], "short job on the soonest engine did not finish first");
 
     // Sixteen jobs through eight contexts
     rd_ids.delete();
@@ -354,9 +356,11 @@
       end
       for (int j = 0; j < 16; j++) wait_end(job_t'(j), timed_out);
       elapsed = cycle - start;
-      $display("MEASURE dispatch_engine_use_percent %0d (48 jobs of %0d cycles, four model engines)",
-               100 * (engine_busy_cycles - busy_start) / (4 * elapsed), 200 + 64 * 100);
-      check(100 * (engine_busy_cycles - busy_start) >= 90 * 4 * elapsed,
+      $display("MEASURE dispatch_engine_use_percent %0d (48 jobs of %0d cycles, %0d model engines)",
+               100 * (engine_busy_cycles - busy_start) / (NUM_ENGINES * elapsed), 200 + 64 * 100, NUM_ENGINES);
+      $display("MEASURE dispatch_jobs_per_million_cycles %0d (%0d model engines)", 48_000_000 / elapsed,
+               NUM_ENGINES);
+      check(100 * (engine_busy_cycles - busy_start) >= 90 * NUM_ENGINES * elapsed,
             "engines idle more than a tenth of the time with a full queue");
     end
     end_case("dispatch_assignment");

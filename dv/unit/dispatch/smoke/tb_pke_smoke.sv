@@ -1,5 +1,7 @@
 // Top-level smoke test: register setup, one queue, and a few jobs through memory
-module tb_pke_smoke;
+module tb_pke_smoke #(
+    parameter int unsigned NUM_ENGINES = msl_pkg::MAX_ENGINES
+);
   import msl_pkg::*;
 
   localparam logic [63:0] SQ_BASE = 64'h0000_0000_1000_0000;
@@ -83,7 +85,9 @@ module tb_pke_smoke;
   logic [63:0] entropy_data;
   longint entropy_count = 0;
 
-  msl_pke u_dut (
+  msl_pke #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
       .s_axil_awvalid(s_axil_awvalid),
