@@ -45,7 +45,7 @@ module msl_pke_rot
     input logic tamper
 );
 
-  localparam int unsigned ROT_ENGINE = 0;
+  localparam int unsigned ROT_ENGINES = 1;
 
   // INTERFACES
   msl_fnrst_if fnrst_dispatch ();
@@ -57,7 +57,7 @@ module msl_pke_rot
   msl_job_if bus_job ();
   msl_key_if key ();
   msl_stream_if #(.DATA_BITS(64)) entropy_stream ();
-  msl_eng_if #(.WORD_BITS(64)) eng[NUM_ENGINES] ();
+  msl_eng_if #(.WORD_BITS(64)) eng[ROT_ENGINES] ();
   msl_rot_word_if #(.ADDR_BITS(WINDOW_WORD_BITS)) window_unload ();
   msl_rot_word_if #(.ADDR_BITS(WINDOW_WORD_BITS)) window_stage ();
   msl_rot_word_if #(.ADDR_BITS(WINDOW_WORD_BITS)) window_bus ();
@@ -75,21 +75,12 @@ module msl_pke_rot
   assign fnrst_key.flr        = 1'b0;
 
   // SCRUB AFTER RESET
-  // The dispatcher's own scrub flag waits for every context of every engine
-  // port, and the ports without an engine never answer, so the flag is taken
-  // from the engine that is present.
-  logic [NUM_CTX-1:0] ctx_clean;
-  logic               key_scrub_done;
-  logic               scrub_done;
-  logic               dispatch_scrub_done;
-  logic               key_busy;
+  logic key_scrub_done;
+  logic ctx_scrub_done;
+  logic scrub_done;
+  logic key_busy;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) ctx_clean <= '0;
-    else ctx_clean <= ctx_clean | eng[ROT_ENGINE].zeroize_done;
-  end
-
-  assign scrub_done = key_scrub_done && (&ctx_clean);
+  assign scrub_done = key_scrub_done && ctx_scrub_done;
 
   // FUSE LOADER
   logic         loading;
@@ -208,12 +199,14 @@ module msl_pke_rot
   );
 
   // DISPATCHER
-  msl_dispatch u_dispatch (
+  msl_dispatch #(
+      .NUM_ENGINES(ROT_ENGINES)
+  ) u_dispatch (
       .clk           (clk),
       .rst_n         (rst_n),
       .tamper        (tamper),
       .scrub_done    (scrub_done),
-      .ctx_scrub_done(dispatch_scrub_done),
+      .ctx_scrub_done(ctx_scrub_done),
       .job           (job),
       .stage_rd      (stage_rd),
       .unload_wr     (unload_wr),
@@ -230,15 +223,11 @@ module msl_pke_rot
   ) u_engine (
       .clk  (clk),
       .rst_n(rst_n),
-      .eng  (eng[ROT_ENGINE])
+      .eng  (eng[0])
   );
 
-  for (genvar e = 1; e < NUM_ENGINES; e++) begin : g_absent
-    msl_rot_engine_absent u_absent (.eng(eng[e]));
-  end
-
   logic unused_signals;
-  assign unused_signals = ^{s_axil_awprot, s_axil_arprot, key_busy, dispatch_scrub_done,
+  assign unused_signals = ^{s_axil_awprot, s_axil_arprot, key_busy,
       fnrst_dispatch.ack, fnrst_key.ack, key.slot_loading, key.slot_owner[0], key.slot_gen[0]};
 
 endmodule

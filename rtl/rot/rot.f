@@ -6,5 +6,4 @@ rtl/rot/msl_rot_unload_wr.sv
 rtl/rot/msl_rot_fuse.sv
 rtl/rot/msl_rot_job_mux.sv
 rtl/rot/msl_rot_regs.sv
-rtl/rot/msl_rot_engine_absent.sv
 rtl/rot/msl_pke_rot.sv
