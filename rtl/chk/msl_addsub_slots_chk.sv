@@ -10,12 +10,10 @@ module msl_addsub_slots_chk #(
     input logic                    reserve,
     input logic                    in_valid,
     input logic [RESULT_SLOTS-1:0] slot_full,
+    input logic [RESULT_SLOTS-1:0] slot_decided,
     input logic [    PTR_BITS-1:0] fill_ptr,
+    input logic [    PTR_BITS-1:0] drain_ptr,
     input logic [  COUNT_BITS-1:0] slots_used,
-    input logic                    decision_push,
-    input logic                    decision_space,
-    input logic                    decision_valid,
-    input logic [  COUNT_BITS-1:0] decision_count,
     input logic                    drain
 );
 
@@ -32,16 +30,13 @@ module msl_addsub_slots_chk #(
   full_slots_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(slot_full) <= int'(slots_used));
 
-  decision_room :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) decision_push |-> decision_space);
+  drain_decided :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) drain |-> slot_decided[drain_ptr]);
 
-  decision_per_pass :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) int'(decision_count) <= $countones(
-      slot_full
-  ));
-
-  drain_has_decision :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) drain |-> decision_valid);
+  // Passes decide in drain order, so nothing behind an undecided oldest slot is decided
+  decisions_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      slot_full[drain_ptr] && !slot_decided[drain_ptr] |-> (slot_full & slot_decided) == '0);
 
 endmodule
 

@@ -53,6 +53,8 @@ module msl_addsub
     logic       infinity;
     logic       neg_sel;
     logic       sel_bit;
+    logic       reads;        // the step reads the RAM at rd_addr
+    ctx_addr_t  rd_addr;
   } step_t;
 
   function automatic arith_e op_mode(input as_op_e op);
@@ -172,6 +174,8 @@ module msl_addsub
 
   // STEP OF A COMMAND
   logic      cmd_step;
+  logic      cmd_go;  // the step has no result hazard
+  logic      step_wait;
   logic      cmd_rd;
   ctx_addr_t cmd_addr;
   logic      cmd_slot;
@@ -249,6 +253,9 @@ module msl_addsub
       cmd_item.wb = cmd_item.last;
       cmd_end = cmd_item.last;
     end
+
+    cmd_item.reads   = cmd_rd;
+    cmd_item.rd_addr = cmd_addr;
   end
 
   // STEP OF A PRODUCT BEAT
@@ -279,6 +286,8 @@ module msl_addsub
     fwd_item.n_mask = lanes_below(count_t'(fwd.cmd.words), fwd_beat);
     fwd_item.wr_addr = fwd.cmd.dst + ctx_addr_t'({fwd_beat, LANE_BITS'(0)});
     fwd_item.tag = fwd.cmd.tag;
+    fwd_item.reads = 1'b1;
+    fwd_item.rd_addr = fwd.cmd.src_c + ctx_addr_t'({fwd_beat, LANE_BITS'(0)});
   end
 
   // READ ISSUE
@@ -297,10 +306,10 @@ module msl_addsub
       step_rd = 1'b1;
       step_slot = 1'b1;
       step_item = fwd_item;
-      ram.rd_addr = fwd.cmd.src_c + ctx_addr_t'({fwd_beat, LANE_BITS'(0)});
+      ram.rd_addr = fwd_item.rd_addr;
       ram.rd_mask = fwd_item.lane_mask;
     end else begin
-      step_valid = cmd_step;
+      step_valid = cmd_go;
       step_rd = cmd_rd;
       step_slot = cmd_slot;
       step_item = cmd_item;
@@ -309,10 +318,12 @@ module msl_addsub
     end
   end
 
+  assign cmd_go = cmd_step && !step_wait;
+
   assign ram.rd_req = step_valid && step_rd && (slot_free || !step_slot);
-  assign step_done  = step_valid && (slot_free || !step_slot) && (!step_rd || ram.rd_gnt);
-  assign fwd_take   = fwd_step && step_done;
-  assign fwd.ready  = fwd_take;
+  assign step_done = step_valid && (slot_free || !step_slot) && (!step_rd || ram.rd_gnt);
+  assign fwd_take = fwd_step && step_done;
+  assign fwd.ready = fwd_take;
 
   // FRONT END STATE
   logic clear_now;
@@ -348,7 +359,7 @@ module msl_addsub
       if (dig_want) dig_wait <= !digit.valid;
       if (fwd_take) fe_fwd <= !fwd_last;
 
-      if (cmd_step && step_done) begin
+      if (cmd_go && step_done) begin
         if (cmd_end) begin
           fe_busy <= 1'b0;
           slice_q <= '0;
@@ -398,7 +409,7 @@ module msl_addsub
       coord_addr_q <= v_coord_addr;
       dst_base_q   <= v_dst_base;
       stride_q     <= v_stride;
-      if (cmd_step && step_done && view.op == AS_SCAN) begin
+      if (cmd_go && step_done && view.op == AS_SCAN) begin
         if (slice_end) begin
           row_addr_q   <= scan_next_row;
           entry_addr_q <= scan_next_row;
@@ -457,6 +468,20 @@ module msl_addsub
   slice_t m2_const;
   slice_t const_slice;
 
+  // RESULT HAZARD
+  // A read of a row that an earlier command has still to decide waits, so
+  // that the bypass finds the chosen candidate in the cycle after the read.
+  // The wait follows from addresses and pipeline occupancy alone.
+  logic   slot_wait;
+
+  always_comb begin
+    step_wait = cmd_rd && (slot_wait ||
+        (m1_valid && m1_item.launch && m1_item.writes && m1_item.wr_addr == cmd_addr &&
+         m1_item.tag != view.tag) ||
+        (m2_valid && m2_item.launch && m2_item.writes && m2_item.wr_addr == cmd_addr &&
+         m2_item.tag != view.tag));
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
       m1_valid <= 1'b0;
@@ -506,6 +531,24 @@ module msl_addsub
   assign modc.mod_sel  = m1_item.mod_sel;
   assign modc.slice    = m1_item.slice;
 
+  // RESULT BYPASS
+  // Words of a row that another command has decided but not yet written are
+  // taken from its result slot, looked up a cycle after the read.
+  lanes_t look_mask;
+  slice_t look_data;
+  lanes_t bypass_mask;
+  slice_t bypass_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_now) begin
+      bypass_mask <= '0;
+      bypass_data <= '0;
+    end else begin
+      bypass_mask <= (m1_valid && m1_item.reads) ? look_mask : '0;
+      bypass_data <= look_data;
+    end
+  end
+
   // OPERAND SELECTION
   slice_t rd_data;
   slice_t a_hold;
@@ -517,7 +560,12 @@ module msl_addsub
   slice_t n_bits;
   logic   launch;
 
-  assign rd_data = ram.rd_data;
+  always_comb begin
+    for (int unsigned k = 0; k < LANES; k++) begin
+      rd_data[k*WORD_BITS+:WORD_BITS] = bypass_mask[k] ? bypass_data[k*WORD_BITS+:WORD_BITS] :
+          ram.rd_data[k];
+    end
+  end
 
   always_comb begin
     for (int unsigned k = 0; k < LANES; k++) begin
@@ -661,7 +709,14 @@ module msl_addsub
       .wr_data    (ram.wr_data),
       .wr_gnt     (ram.wr_gnt),
       .wb_valid   (slot_wb_valid),
-      .wb_tag     (slot_wb_tag)
+      .wb_tag     (slot_wb_tag),
+      .look_addr  (m1_item.rd_addr),
+      .look_tag   (m1_item.tag),
+      .look_mask  (look_mask),
+      .look_data  (look_data),
+      .query_addr (cmd_addr),
+      .query_tag  (view.tag),
+      .query_wait (slot_wait)
   );
 
   // CLEAR

@@ -31,7 +31,16 @@ module msl_addsub_slots
     input  logic                                wr_gnt,
 
     output logic wb_valid,
-    output tag_t wb_tag
+    output tag_t wb_tag,
+
+    // Result bypass for a read of another command
+    input  ctx_addr_t                           look_addr,
+    input  tag_t                                look_tag,
+    output logic      [          CTX_BANKS-1:0] look_mask,
+    output logic      [CTX_BANKS*WORD_BITS-1:0] look_data,
+    input  ctx_addr_t                           query_addr,
+    input  tag_t                                query_tag,
+    output logic                                query_wait   // a slot for the row is undecided
 );
 
   localparam int unsigned SLICE_BITS = CTX_BANKS * WORD_BITS;
@@ -53,7 +62,6 @@ module msl_addsub_slots
   ctx_addr_t [RESULT_SLOTS-1:0] slot_addr;
   lanes_t    [RESULT_SLOTS-1:0] slot_mask;
   logic      [RESULT_SLOTS-1:0] slot_full;
-  logic      [RESULT_SLOTS-1:0] slot_last;
   logic      [RESULT_SLOTS-1:0] slot_wb;
   tag_t      [RESULT_SLOTS-1:0] slot_tag;
   slot_t                        fill_ptr;
@@ -65,57 +73,64 @@ module msl_addsub_slots
   assign empty = (slots_used == '0);
 
   // DECISIONS
-  // Passes finish in order, so the oldest decision belongs to the slot at
-  // the drain pointer whenever that slot is full.
-  logic                  decision_valid;
-  logic                  decision;
-  logic                  decision_pop;
-  logic                  decision_push;
-  logic                  decision_space;
-  logic [COUNT_BITS-1:0] decision_count;
+  // Passes finish in order, so every full slot still waiting for its choice
+  // belongs to the pass whose last slice decides in this cycle.
+  logic [RESULT_SLOTS-1:0] slot_decided;
+  logic [RESULT_SLOTS-1:0] slot_take;
+  logic [RESULT_SLOTS-1:0] slot_recent;  // drained in the cycle before
+  logic                    decide;
 
-  assign decision_push = in_valid && in_last;
-
-  msl_fifo #(
-      .DATA_BITS(1),
-      .DEPTH    (RESULT_SLOTS)
-  ) u_decisions (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush),
-      .in_valid (decision_push),
-      .in_ready (decision_space),
-      .in_data  (in_decision),
-      .out_valid(decision_valid),
-      .out_ready(decision_pop),
-      .out_data (decision),
-      .count    (decision_count)
-  );
+  assign decide = in_valid && in_last;
 
   // DRAIN
-  assign wr_req = slot_full[drain_ptr] && decision_valid && !flush;
+  assign wr_req = slot_full[drain_ptr] && slot_decided[drain_ptr] && !flush;
   assign wr_addr = slot_addr[drain_ptr];
   assign wr_mask = slot_mask[drain_ptr];
-  assign wr_data = decision ? slot_q[drain_ptr] : slot_p[drain_ptr];
+  assign wr_data = slot_take[drain_ptr] ? slot_q[drain_ptr] : slot_p[drain_ptr];
   assign drain = wr_req && wr_gnt;
-  assign decision_pop = drain && slot_last[drain_ptr];
 
   assign wb_valid = drain && slot_wb[drain_ptr];
   assign wb_tag = slot_tag[drain_ptr];
 
+  // BYPASS
+  // A slot drained in the cycle before still answers, because a RAM read in
+  // its write cycle returns the old word.
+  always_comb begin
+    look_mask  = '0;
+    look_data  = '0;
+    query_wait = 1'b0;
+    for (int unsigned i = 0; i < RESULT_SLOTS; i++) begin
+      if (((slot_full[i] && slot_decided[i]) || slot_recent[i]) && slot_addr[i] == look_addr &&
+          slot_tag[i] != look_tag) begin
+        look_mask = look_mask | slot_mask[i];
+        look_data = look_data | (slot_take[i] ? slot_q[i] : slot_p[i]);
+      end
+      if (slot_full[i] && !slot_decided[i] && !decide && slot_addr[i] == query_addr &&
+          slot_tag[i] != query_tag)
+        query_wait = 1'b1;
+    end
+    if (in_valid && !in_last && in_addr == query_addr && in_tag != query_tag) query_wait = 1'b1;
+  end
+
   // POINTERS AND RESERVATIONS
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      slot_full  <= '0;
-      fill_ptr   <= '0;
-      drain_ptr  <= '0;
-      slots_used <= '0;
+      slot_full    <= '0;
+      slot_decided <= '0;
+      slot_recent  <= '0;
+      fill_ptr     <= '0;
+      drain_ptr    <= '0;
+      slots_used   <= '0;
     end else begin
       if (in_valid) fill_ptr <= next_slot(fill_ptr);
       if (drain) drain_ptr <= next_slot(drain_ptr);
       for (int unsigned i = 0; i < RESULT_SLOTS; i++) begin
         if (in_valid && fill_ptr == slot_t'(i)) slot_full[i] <= 1'b1;
         else if (drain && drain_ptr == slot_t'(i)) slot_full[i] <= 1'b0;
+        if (decide && (fill_ptr == slot_t'(i) || (slot_full[i] && !slot_decided[i])))
+          slot_decided[i] <= 1'b1;
+        else if (in_valid && fill_ptr == slot_t'(i)) slot_decided[i] <= 1'b0;
+        slot_recent[i] <= drain && drain_ptr == slot_t'(i);
       end
       unique case ({
         reserve, drain
@@ -136,18 +151,19 @@ module msl_addsub_slots
         slot_addr[i] <= '0;
         slot_mask[i] <= '0;
         slot_tag[i]  <= '0;
-        slot_last[i] <= 1'b0;
         slot_wb[i]   <= 1'b0;
+        slot_take[i] <= 1'b0;
       end
     end else if (in_valid) begin
       for (int unsigned i = 0; i < RESULT_SLOTS; i++) begin
+        if (decide && (fill_ptr == slot_t'(i) || (slot_full[i] && !slot_decided[i])))
+          slot_take[i] <= in_decision;
         if (fill_ptr == slot_t'(i)) begin
           slot_p[i]    <= in_p;
           slot_q[i]    <= in_q;
           slot_addr[i] <= in_addr;
           slot_mask[i] <= in_mask;
           slot_tag[i]  <= in_tag;
-          slot_last[i] <= in_last;
           slot_wb[i]   <= in_wb;
         end
       end

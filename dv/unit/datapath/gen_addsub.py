@@ -450,8 +450,69 @@ def main():
     out.expect(300, s + 1, b)
     out.end()
 
+    # DEPENDENT COMMANDS WITHOUT WAITING
+    # A command whose source is exactly the destination of an earlier add/subtract
+    # command goes out at once, as the scoreboard lets it, and reads the result bypass.
+    for bits in sizes:
+        s = value_words(bits)
+        n = modulus(bits)
+        a = rng.randrange(0, 2 * n)
+        b = rng.randrange(0, 2 * n)
+        bit = rng.randrange(2)
+        addr_a, addr_b = rng.randrange(0, 8), 140 + rng.randrange(0, 8)
+        dsts = [280 + 80 * i + rng.randrange(0, 8) for i in range(8)]
+        out.case(f"bypass_chain_{bits}")
+        out.mod(0, s, n)
+        out.mem(addr_a, s + 1, a)
+        out.mem(addr_b, s + 1, b)
+        v1 = add_rule(a, b, n)
+        out.cmd("ADD", dsts[0], addr_a, addr_b, 0, s)
+        v2 = sub_rule(v1, a, n)
+        out.cmd("SUB", dsts[1], dsts[0], addr_a, 0, s)
+        v3 = add_rule(b, v2, n)
+        out.cmd("ADD", dsts[2], addr_b, dsts[1], 0, s)
+        v4 = add_rule(v3, v3, n)
+        out.cmd("DBL", dsts[3], dsts[2], 0, 0, s)
+        v5 = canon(v4, n)
+        out.cmd("CANON", dsts[4], dsts[3], 0, 0, s)
+        out.cmd("COPY", dsts[5], dsts[4], 0, 0, s)
+        out.digit(0, 0, bit)
+        v7 = v3 if bit else v5
+        out.cmd("SEL", dsts[6], dsts[5], dsts[2], 0, s)
+        v8 = sub_rule(b, v7, n)
+        out.cmd("SUB", dsts[7], addr_b, dsts[6], 0, s)
+        out.cmd("CMP", 0, dsts[7], dsts[6], 0, s)
+        out.flag(v8 < v7)
+        out.wait()
+        for dst, value in zip(dsts, (v1, v2, v3, v4, v5, v5, v7, v8)):
+            out.expect(dst, s + 1, value)
+        out.end()
+
+    # A table entry written just before the scan that reads it
+    s = value_words(256)
+    n = modulus(256)
+    table = [[rng.randrange(0, 2 * n) for _ in range(3)] for _ in range(2)]
+    value = rng.randrange(0, 2 * n)
+    addr_table = 100 + rng.randrange(8)
+    out.case("bypass_scan_256")
+    out.mod(0, s, n)
+    for e, point in enumerate(table):
+        for c, coord in enumerate(point):
+            out.mem(addr_table + (e * 3 + c) * (s + 1), s + 1, coord)
+    out.mem(0, s + 1, value)
+    out.mem(50, s + 1, 1)
+    out.cmd("COPY", addr_table, 0, 0, 0, s)
+    out.digit(0, 1, 0)
+    out.cmd("SCAN", 300, addr_table, 50, 0, s, (1 << 6) | (2 << 4) | 1)
+    out.wait()
+    out.expect(addr_table, s + 1, value)
+    out.expect(300, 3 * (s + 1), value | (table[0][1] << ((s + 1) * w)) |
+               (table[0][2] << (2 * (s + 1) * w)))
+    out.end()
+
     # LATENCY AND THROUGHPUT
-    # The figures are taken at one slice (four words) and at two (eight words)
+    # The figures are taken at one slice (four words) and at two (eight words), from
+    # the first command's issue to the first step of a command reading its result.
     for s, bits in ((4, 4 * w), (8, 8 * w))[: 2 if w == 64 else 1]:
         n = modulus(bits)
         a = rng.randrange(0, 2 * n)
@@ -460,10 +521,12 @@ def main():
         out.mod(0, s, n)
         out.mem(0, s + 1, a)
         out.mem(100, s + 1, b)
-        out.measure("latency", 1)
+        out.measure("latency", 2)
         out.cmd("ADD", 200, 0, 100, 0, s)
+        out.cmd("ADD", 300, 200, 100, 0, s)
         out.wait()
         out.expect(200, s + 1, add_rule(a, b, n))
+        out.expect(300, s + 1, add_rule(add_rule(a, b, n), b, n))
         out.end()
     for op in ("ADD", "COPY"):
         s = 4

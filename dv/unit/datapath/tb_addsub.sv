@@ -90,16 +90,24 @@ module tb_addsub;
   int wb_count[32];
   longint unsigned accept_cycle[32];
   longint unsigned wb_cycle[32];
+  longint unsigned step_cycle[32];
+  logic step_seen[32];
   int flag_count;
   logic last_flag;
   int top_port_refusals;
   int read_refusals;
   int write_refusals;
+  int bypass_reads;
+  int late_bypass_reads;  // served by a slot drained in the cycle before
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (as_cmd.valid && as_cmd.ready) accept_cycle[as_cmd.cmd.tag] = cycle;
       if (fwd.valid && fwd.ready && fwd.beat == 0) accept_cycle[fwd.cmd.tag] = cycle;
+      if (u_dut.cmd_go && u_dut.step_done && !step_seen[u_dut.view.tag]) begin
+        step_seen[u_dut.view.tag]  = 1'b1;
+        step_cycle[u_dut.view.tag] = cycle;
+      end
       if (as_cmd.rel_valid) rel_count[as_cmd.rel_tag]++;
       if (as_cmd.wb_valid) begin
         wb_count[as_cmd.wb_tag]++;
@@ -108,6 +116,15 @@ module tb_addsub;
       if (as_cmd.flag_valid) begin
         flag_count++;
         last_flag = as_cmd.flag;
+      end
+      if (u_dut.m1_valid && u_dut.m1_item.reads && u_dut.look_mask != '0) begin
+        bypass_reads++;
+        for (int i = 0; i < $size(u_dut.u_slots.slot_recent); i++) begin
+          if (u_dut.u_slots.slot_recent[i] && !u_dut.u_slots.slot_full[i] &&
+              u_dut.u_slots.slot_addr[i] == u_dut.m1_item.rd_addr &&
+              u_dut.u_slots.slot_tag[i] != u_dut.m1_item.tag)
+            late_bypass_reads++;
+        end
       end
       if (as_port.rd_req && !as_port.rd_gnt) read_refusals++;
       if (as_port.wr_req && !as_port.wr_gnt) write_refusals++;
@@ -275,8 +292,22 @@ module tb_addsub;
     bench_port_busy = 1'b0;
   endtask
 
-  // CASE RUNNER
+  // WATCHDOG
+  // A case that hangs ends the run with a verdict instead of a wall-clock kill
+  longint unsigned case_start;
+  longint unsigned longest_case;
+  longint unsigned watchdog_cycles;
   string case_name;
+
+  always @(posedge clk) begin
+    if (cycle - case_start > watchdog_cycles) begin
+      $display("TEST %s FAIL watchdog after %0d cycles", case_name, watchdog_cycles);
+      $display("TEST addsub_run FAIL stopped by the watchdog");
+      $finish;
+    end
+  end
+
+  // CASE RUNNER
   string failure;
   int fd;
   int cases_run;
@@ -331,6 +362,7 @@ module tb_addsub;
     longint unsigned first_accept;
     longint unsigned last_accept;
     longint unsigned last_wb;
+    longint unsigned first_wb;
     real value;
     if (measure_kind == "" || noise_percent > 0) return;
     first_accept = accept_cycle[tags_used[0]];
@@ -340,9 +372,16 @@ module tb_addsub;
       value = real'(last_wb - first_accept + 1);
       $display("MEASURE %s issue_to_dependent_issue_cycles %0.1f (no target)", case_name, value);
     end else if (measure_kind == "latency") begin
-      // A dependent command may be accepted the cycle after the write-back event
-      value = real'(last_wb - first_accept + 1);
+      // The dependent command is taken at once and holds its first read until
+      // the bypass can serve it. A unit that reads the RAM can issue the cycle
+      // after the first command's write-back event.
+      first_wb = wb_cycle[tags_used[0]];
+      value = real'(step_cycle[tags_used[tags_used.size()-1]] - first_accept);
       $display("MEASURE %s issue_to_dependent_issue_cycles %0.1f (target <= 6)", case_name, value);
+      $display("MEASURE %s issue_to_dependent_accept_cycles %0.1f (no target)", case_name,
+               real'(last_accept - first_accept));
+      $display("MEASURE %s issue_to_ram_reader_issue_cycles %0.1f (no target)", case_name,
+               real'(first_wb - first_accept + 1));
       if (value > 6.0) fail($sformatf("latency %0.1f cycles exceeds 6", value));
     end else begin
       value = real'(last_accept - first_accept) / real'(measure_count - 1);
@@ -384,6 +423,7 @@ module tb_addsub;
     for (int t = 0; t < 32; t++) begin
       rel_count[t] = 0;
       wb_count[t] = 0;
+      step_seen[t] = 1'b0;
       tag_writes[t] = 1'b0;
       tag_aborted[t] = 1'b0;
     end
@@ -521,6 +561,10 @@ module tb_addsub;
     top_port_refusals = 0;
     bench_port_busy = 1'b0;
     if (!$value$plusargs("noise=%d", noise_percent)) noise_percent = 0;
+    if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 100000;
+    case_name = "addsub_setup";
+    case_start = 0;
+    longest_case = 0;
     if (!$value$plusargs("cases=%s", path)) begin
       $display("TEST addsub_setup FAIL no +cases file given");
       $finish;
@@ -540,7 +584,9 @@ module tb_addsub;
         break;
       end
       code = $fscanf(fd, "%s", case_name);
+      case_start = cycle;
       run_case();
+      if (cycle - case_start > longest_case) longest_case = cycle - case_start;
       cases_run++;
       if (noise_percent > 0) case_name = {"noisy_", case_name};
       if (failure == "") $display("TEST %s PASS", case_name);
@@ -554,9 +600,12 @@ module tb_addsub;
       $display(
           "TEST addsub_bench_port FAIL top priority port refused %0d times", top_port_refusals
       );
+    $display("addsub bench: %0d reads served by the bypass, %0d of them from a slot just written",
+             bypass_reads, late_bypass_reads);
+    if (bypass_reads == 0) $display("TEST addsub_bypass_used FAIL no read took the bypass");
     $display(
-        "addsub bench: %0d cases, word bits %0d, noise %0d%%, %0d reads and %0d writes refused",
-        cases_run, WORD_BITS, noise_percent, read_refusals, write_refusals);
+        "addsub bench: %0d cases, word bits %0d, noise %0d%%, %0d reads and %0d writes refused, longest case %0d cycles",
+        cases_run, WORD_BITS, noise_percent, read_refusals, write_refusals, longest_case);
     if (noise_percent > 0 && (read_refusals == 0 || write_refusals == 0))
       $display("TEST addsub_noise_effective FAIL no refusals seen under noise");
     $finish;
