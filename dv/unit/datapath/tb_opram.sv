@@ -283,6 +283,19 @@ module tb_opram;
     mem.clear(ctx);
   endtask
 
+  // WATCHDOG
+  // A hang ends the run with a verdict instead of a wall-clock kill
+  longint unsigned clock_count = 0;
+  longint unsigned watchdog_cycles;
+
+  always @(posedge clk) begin
+    clock_count <= clock_count + 1;
+    if (clock_count > watchdog_cycles) begin
+      $display("TEST opram_run FAIL watchdog after %0d cycles", watchdog_cycles);
+      $finish;
+    end
+  end
+
   function automatic void verdict(input string name, input string reason);
     if (reason == "") $display("TEST %s PASS", name);
     else $display("TEST %s FAIL %s", name, reason);
@@ -294,6 +307,7 @@ module tb_opram;
     int grant_before;
     int data_before;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 100000;
     idle_inputs();
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
@@ -366,9 +380,9 @@ module tb_opram;
 
     verdict("opram_reads_checked", (reads_checked < 10000) ? $sformatf(
             "only %0d words checked", reads_checked) : "");
-    $display("opram bench: %0d words checked, grants %0d/%0d/%0d, refusals %0d/%0d/%0d",
-             reads_checked, grants_seen[0], grants_seen[1], grants_seen[2], refusals_seen[0],
-             refusals_seen[1], refusals_seen[2]);
+    $display("opram bench: %0d cycles, %0d words checked, grants %0d/%0d/%0d, refusals %0d/%0d/%0d",
+             clock_count, reads_checked, grants_seen[0], grants_seen[1], grants_seen[2],
+             refusals_seen[0], refusals_seen[1], refusals_seen[2]);
     $finish;
   end
 
