@@ -123,6 +123,9 @@ module msl_seq
   logic issue_flag;
   logic issue_fwd;
   logic query_mul;
+  logic query_as;
+  logic issue_as_fwd;
+  logic [SB_SLOTS-1:0] lock_hold;
   logic query_raw;
   logic query_fwd_a;
   logic query_fwd_b;
@@ -387,10 +390,19 @@ module msl_seq
 
   // A source the multiplier takes from a product in flight is never read from the RAM,
   // so it is not locked, and the producer's own write may land before the consumer ends.
+  // An add/subtract command reads such a source from the RAM once the producer's write
+  // has landed, so it is held until the consumer's write-back or flag instead. A scan
+  // writes past its destination's first value and is never forwarded.
+  assign query_as = (issue_kind == UC_AS);
+  assign issue_as_fwd = (issue_kind == UC_AS) && issue_wb && (as_op_e'(issue_op) != AS_SCAN);
+
   always_comb begin
-    lock_rd = issue_rd;
+    lock_rd   = issue_rd;
+    lock_hold = issue_hold;
     if (query_fwd_a) lock_rd = lock_rd & ~decoded.a_mask;
     if (query_fwd_b) lock_rd = lock_rd & ~decoded.b_mask;
+    if (query_as && query_fwd_a) lock_hold = lock_hold | decoded.a_mask;
+    if (query_as && query_fwd_b) lock_hold = lock_hold | decoded.b_mask;
   end
   assign issue = can_issue && unit_ready;
 
@@ -508,14 +520,16 @@ module msl_seq
       .issue       (issue),
       .issue_tag   (next_tag),
       .issue_rd    (lock_rd),
-      .issue_hold  (issue_hold),
+      .issue_hold  (lock_hold),
       .issue_wr    (issue_wr),
       .issue_rel   (issue_rel),
       .issue_wb    (issue_wb),
       .issue_flag  (issue_flag),
       .issue_fwd   (issue_fwd),
+      .issue_as_fwd(issue_as_fwd),
       .issue_dst   (instr.dst),
       .query_mul   (query_mul),
+      .query_as    (query_as),
       .query_a     (instr.src_a),
       .query_b     (instr.src_b),
       .query_a_mask(decoded.a_mask),

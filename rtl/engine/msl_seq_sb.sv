@@ -20,12 +20,15 @@ module msl_seq_sb
     input logic issue_wb,
     input logic issue_flag,
     input logic issue_fwd,  // a product whose result the multiplier forwards
+    input logic issue_as_fwd,  // an add/subtract result the unit's bypass serves
     input ctx_addr_t issue_dst,
 
     // FORWARDING QUERY
     // A product may read the destination of a product still in flight when the
-    // multiplier forwards it, which needs the exact same address.
+    // multiplier forwards it, and an add/subtract command that of an earlier
+    // add/subtract command. Both need the exact same address.
     input  logic                     query_mul,
+    input  logic                     query_as,
     input  ctx_addr_t                query_a,
     input  ctx_addr_t                query_b,
     input  logic      [SB_SLOTS-1:0] query_a_mask,
@@ -58,6 +61,7 @@ module msl_seq_sb
   logic      [NUM_TAGS-1:0]               wait_wb;
   logic      [NUM_TAGS-1:0]               wait_flag;
   logic      [NUM_TAGS-1:0]               fwd_ok;
+  logic      [NUM_TAGS-1:0]               as_fwd_ok;
   ctx_addr_t                              fwd_dst   [NUM_TAGS];
   logic      [NUM_TAGS-1:0]               rel_hit;
   logic      [NUM_TAGS-1:0]               wb_hit;
@@ -85,6 +89,7 @@ module msl_seq_sb
       wait_wb   <= '0;
       wait_flag <= '0;
       fwd_ok    <= '0;
+      as_fwd_ok <= '0;
       fwd_dst   <= '{default: '0};
     end else begin
       for (int unsigned tag = 0; tag < NUM_TAGS; tag++) begin
@@ -96,6 +101,7 @@ module msl_seq_sb
           wait_wb[tag]   <= issue_wb;
           wait_flag[tag] <= issue_flag;
           fwd_ok[tag]    <= issue_fwd;
+          as_fwd_ok[tag] <= issue_as_fwd;
           fwd_dst[tag]   <= issue_dst;
         end else begin
           if (rel_hit[tag]) begin
@@ -107,7 +113,11 @@ module msl_seq_sb
             wr_mask[tag]   <= '0;
             wait_wb[tag]   <= 1'b0;
           end
-          if (flag_hit[tag]) wait_flag[tag] <= 1'b0;
+          // A compare has no write-back, so its held sources go with the flag
+          if (flag_hit[tag]) begin
+            hold_mask[tag] <= '0;
+            wait_flag[tag] <= 1'b0;
+          end
         end
       end
     end
@@ -131,11 +141,13 @@ module msl_seq_sb
     query_fwd_b = 1'b0;
     for (int unsigned tag = 0; tag < NUM_TAGS; tag++) begin
       if ((wr_mask[tag] & query_a_mask) != '0) begin
-        if (query_mul && fwd_ok[tag] && fwd_dst[tag] == query_a) query_fwd_a = 1'b1;
+        if (((query_mul && fwd_ok[tag]) || (query_as && as_fwd_ok[tag])) && fwd_dst[tag] == query_a)
+          query_fwd_a = 1'b1;
         else query_raw = 1'b1;
       end
       if ((wr_mask[tag] & query_b_mask) != '0) begin
-        if (query_mul && fwd_ok[tag] && fwd_dst[tag] == query_b) query_fwd_b = 1'b1;
+        if (((query_mul && fwd_ok[tag]) || (query_as && as_fwd_ok[tag])) && fwd_dst[tag] == query_b)
+          query_fwd_b = 1'b1;
         else query_raw = 1'b1;
       end
     end
