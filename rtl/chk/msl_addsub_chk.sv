@@ -10,7 +10,7 @@ module msl_addsub_chk
     input logic          idle,
     input logic          accept,
     /* verilator lint_off UNUSEDSIGNAL */
-    input as_cmd_t       new_cmd,   // op and word count only
+    input as_cmd_t       new_cmd,    // op and word count only
     /* verilator lint_on UNUSEDSIGNAL */
     input logic          fe_busy,
     input logic          fe_fwd,
@@ -18,7 +18,9 @@ module msl_addsub_chk
     input logic          dig_take,
     input logic          fwd_take,
     input logic    [3:0] fwd_beat,
-    input logic          fwd_last
+    input logic          fwd_last,
+    input logic          clear_now,
+    input logic          launch
 );
 
   // COMMANDS
@@ -32,6 +34,11 @@ module msl_addsub_chk
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
       {fe_busy, fe_fwd, fe_clear}
   ) <= 1);
+
+  // A clear waits for an empty pipeline, so it never resets the arithmetic's
+  // first stage in a cycle that loads it, and no reset value reaches a decision
+  clear_never_with_launch :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_now |-> !launch);
 
   // DIGIT TOKENS
   // Every select and scan takes exactly one token

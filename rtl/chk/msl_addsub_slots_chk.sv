@@ -14,7 +14,8 @@ module msl_addsub_slots_chk #(
     input logic [    PTR_BITS-1:0] fill_ptr,
     input logic [    PTR_BITS-1:0] drain_ptr,
     input logic [  COUNT_BITS-1:0] slots_used,
-    input logic                    drain
+    input logic                    drain,
+    input logic [RESULT_SLOTS-1:0] look_hit
 );
 
   fill_into_empty_slot :
@@ -37,6 +38,10 @@ module msl_addsub_slots_chk #(
   decisions_in_order :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       slot_full[drain_ptr] && !slot_decided[drain_ptr] |-> (slot_full & slot_decided) == '0);
+
+  // The scoreboard lets one writer of a row be in flight at a time
+  one_bypass_source :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) $onehot0(look_hit));
 
 endmodule
 

@@ -95,13 +95,16 @@ module msl_addsub_slots
   // BYPASS
   // A slot drained in the cycle before still answers, because a RAM read in
   // its write cycle returns the old word.
+  logic [RESULT_SLOTS-1:0] look_hit;
+
   always_comb begin
     look_mask  = '0;
     look_data  = '0;
     query_wait = 1'b0;
     for (int unsigned i = 0; i < RESULT_SLOTS; i++) begin
-      if (((slot_full[i] && slot_decided[i]) || slot_recent[i]) && slot_addr[i] == look_addr &&
-          slot_tag[i] != look_tag) begin
+      look_hit[i] = ((slot_full[i] && slot_decided[i]) || slot_recent[i]) &&
+          slot_addr[i] == look_addr && slot_tag[i] != look_tag;
+      if (look_hit[i]) begin
         look_mask = look_mask | slot_mask[i];
         look_data = look_data | (slot_take[i] ? slot_q[i] : slot_p[i]);
       end
