@@ -21,7 +21,7 @@ import p256_sign  # noqa: E402
 from p256_sign import emit, point_add, point_dbl  # noqa: E402
 
 PROGRAM = ("EC_KEYGEN", "P256")
-LENGTH = 4000  # cycles from start to done, the work is padded to this
+LENGTH = 900  # cycles from start to done, the work is padded to this
 FIRST_SLOT = 24
 
 EC_IN_BASE = 0

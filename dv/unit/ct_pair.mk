@@ -1,0 +1,21 @@
+# Two full-size engines signing side by side on different keys and entropy, control compared every cycle
+CT_PAIR_DIR := $(BUILD)/ct_pair
+CT_PAIR_SEED ?= 1
+CT_PAIR_RTL := -f rtl/lib/lib_chk.f $(addprefix -f ,$(sort $(wildcard rtl/engine/*.f)))
+CT_PAIR_VFLAGS := --binary --timing --assert -O2 -LDFLAGS -lcrypto -j $(JOBS) \
+                  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+                  --x-assign unique --x-initial unique --timescale 1ns/10ps -Wno-fatal \
+                  -Irtl/pkg -Idv/common -Iformal
+
+TESTS += test-ct-pair
+
+.PHONY: test-ct-pair
+
+test-ct-pair:
+	@mkdir -p $(CT_PAIR_DIR)
+	@BUILD=$(BUILD) scripts/run_test.sh $@ bash -c 'set -o pipefail && \
+	  $(VERILATOR) $(CT_PAIR_VFLAGS) --top-module msl_ct_pair_tb --Mdir $(CT_PAIR_DIR)/sim \
+	    -o msl_ct_pair_tb -f rtl/common.f dv/common/msl_ossl_pkg.sv dv/common/msl_ossl_dpi.c \
+	    $(CT_PAIR_RTL) dv/unit/ct_pair/msl_ct_pair_tb.sv && \
+	  $(CT_PAIR_DIR)/sim/msl_ct_pair_tb +seed=$(CT_PAIR_SEED) +verilator+rand+reset+2 \
+	    +verilator+seed+$(CT_PAIR_SEED) | tee $(CT_PAIR_DIR)/sim.log'

@@ -1,0 +1,50 @@
+# Constant-time proof by self-composition of two engines at 16-bit words
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_CT_LIMIT ?= 3600
+FORMAL_CT_CI_LIMIT ?= 1800
+FORMAL_CT_RTL := rtl/pkg/msl_pkg.sv rtl/pkg/msl_curve_pkg.sv $(FORMAL_DIR)/msl_ucode_pkg.sv \
+                 $(filter rtl/if/%,$(shell cat rtl/common.f)) \
+                 $(filter-out -f%,$(shell sed 's/^-f /-f/' rtl/lib/lib.f)) \
+                 $(filter-out rtl/chk/%,$(shell cat rtl/engine/datapath.f rtl/engine/mmul.f rtl/engine/engine.f)) \
+                 formal/msl_ct_miter.sv
+
+.PHONY: formal-ct formal-ct-ci formal-ct-setup
+
+# The 16-bit program is assembled into the build folder only
+formal-ct-setup:
+	@mkdir -p $(FORMAL_DIR)
+	@python3 scripts/ucode_asm.py rtl/ucode/ct_w16.py --out $(FORMAL_DIR)/msl_ucode_pkg.sv
+	@{ echo "+incdir+$(CURDIR)/formal"; for file in $(FORMAL_CT_RTL); do \
+	  case $$file in /*) echo $$file ;; *) echo $(CURDIR)/$$file ;; esac; done; } \
+	  >$(FORMAL_DIR)/ct_files.f
+	@cp formal/ct.sby $(FORMAL_DIR)/ct.sby
+
+# Both engines are elaborated once, flattened, for every task of the proof
+$(FORMAL_DIR)/ct_model.il: formal-ct-setup
+	@echo "elaborating the proof harness"
+	@yosys -q -l $(FORMAL_DIR)/ct_model.log \
+	  -p "read_slang --top msl_ct_miter -f $(FORMAL_DIR)/ct_files.f; write_rtlil $@" \
+	  || { echo "TEST formal_ct FAIL harness does not elaborate, see $(FORMAL_DIR)/ct_model.log"; exit 1; }
+
+formal-ct: $(FORMAL_DIR)/ct_model.il
+	@formal/run_ct.sh full $(FORMAL_DIR) $(FORMAL_CT_LIMIT)
+
+formal-ct-ci: $(FORMAL_DIR)/ct_model.il
+	@formal/run_ct.sh ci $(FORMAL_DIR) $(FORMAL_CT_CI_LIMIT)
+
+# The harness in Verilator on random secrets, which also measures the program's length
+FORMAL_SIM_VFLAGS := --binary --timing --assert -O2 -Wno-fatal -j $(JOBS) --x-assign unique \
+                     --x-initial unique -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+                     -Iformal
+
+.PHONY: formal-ct-sim
+
+formal-ct-sim: formal-ct-setup
+	@sed "s|^-f rtl/pkg/engine_pkgs.f|rtl/pkg/msl_curve_pkg.sv\n$(FORMAL_DIR)/msl_ucode_pkg.sv|" \
+	  rtl/common.f >$(FORMAL_DIR)/common.f
+	@BUILD=$(BUILD) scripts/run_test.sh $@ bash -c '\
+	  $(VERILATOR) $(FORMAL_SIM_VFLAGS) --top-module msl_ct_miter_tb --Mdir $(FORMAL_DIR)/sim \
+	    -o msl_ct_miter_tb -f $(FORMAL_DIR)/common.f -f rtl/lib/lib_chk.f \
+	    $(addprefix -f ,$(sort $(wildcard rtl/engine/*.f))) formal/msl_ct_miter.sv \
+	    formal/msl_ct_miter_tb.sv && \
+	  $(FORMAL_DIR)/sim/msl_ct_miter_tb'
