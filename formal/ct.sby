@@ -8,13 +8,13 @@ full: depth 920
 full: timeout 3000
 ci: depth 24
 ci: timeout 900
+skip_prep on
 
 [engines]
 smtbmc yices
 
 [script]
 read_rtlil ct_model.il
-prep -top msl_ct_miter
 
 [files]
 ct_model.il

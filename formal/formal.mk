@@ -19,11 +19,11 @@ formal-ct-setup:
 	  >$(FORMAL_DIR)/ct_files.f
 	@cp formal/ct.sby $(FORMAL_DIR)/ct.sby
 
-# Both engines are elaborated once, flattened, for every task of the proof
+# Both engines are elaborated and prepared once, flattened, for every task of the proof
 $(FORMAL_DIR)/ct_model.il: formal-ct-setup
 	@echo "elaborating the proof harness"
 	@yosys -q -l $(FORMAL_DIR)/ct_model.log \
-	  -p "read_slang --top msl_ct_miter -f $(FORMAL_DIR)/ct_files.f; write_rtlil $@" \
+	  -p "read_slang --top msl_ct_miter -f $(FORMAL_DIR)/ct_files.f; prep -top msl_ct_miter; write_rtlil $@" \
 	  || { echo "TEST formal_ct FAIL harness does not elaborate, see $(FORMAL_DIR)/ct_model.log"; exit 1; }
 
 formal-ct: $(FORMAL_DIR)/ct_model.il

@@ -21,7 +21,7 @@ seconds=$(($(date +%s) - start))
 tail -n 20 "$dir/ct_$task.log"
 
 reached=$(grep -o "Checking assertions in step [0-9]*" "$dir/ct_$task.log" | tail -n 1 | grep -o "[0-9]*$")
-if [ $status -eq 124 ] || grep -q "DONE (TIMEOUT" "$dir/ct_$task.log"; then
+if [ $status -eq 124 ] || grep -q -E "DONE \(TIMEOUT|Reached TIMEOUT" "$dir/ct_$task.log"; then
   echo "TEST $name FAIL time-out after $seconds s while checking step ${reached:-none} of depth $depth"
   exit 1
 fi
