@@ -2,6 +2,7 @@
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_CT_LIMIT ?= 3600
 FORMAL_CT_CI_LIMIT ?= 1800
+FORMAL_CT_MEMORY_KB ?= 10000000
 FORMAL_CT_RTL := rtl/pkg/msl_pkg.sv rtl/pkg/msl_curve_pkg.sv $(FORMAL_DIR)/msl_ucode_pkg.sv \
                  $(filter rtl/if/%,$(shell cat rtl/common.f)) \
                  $(filter-out -f%,$(shell sed 's/^-f /-f/' rtl/lib/lib.f)) \
@@ -19,10 +20,11 @@ formal-ct-setup:
 	  >$(FORMAL_DIR)/ct_files.f
 	@cp formal/ct.sby $(FORMAL_DIR)/ct.sby
 
-# Both engines are elaborated and prepared once, flattened, for every task of the proof
+# Both engines are elaborated and prepared once, flattened, for every task of the proof.
+# The memory cap keeps a run from taking the shared machine down with it.
 $(FORMAL_DIR)/ct_model.il: formal-ct-setup
 	@echo "elaborating the proof harness"
-	@yosys -q -l $(FORMAL_DIR)/ct_model.log \
+	@ulimit -v $(FORMAL_CT_MEMORY_KB) && yosys -q -l $(FORMAL_DIR)/ct_model.log \
 	  -p "read_slang --top msl_ct_miter -f $(FORMAL_DIR)/ct_files.f; prep -top msl_ct_miter; write_rtlil $@" \
 	  || { echo "TEST formal_ct FAIL harness does not elaborate, see $(FORMAL_DIR)/ct_model.log"; exit 1; }
 
