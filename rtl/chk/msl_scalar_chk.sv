@@ -5,7 +5,9 @@ module msl_scalar_chk
     parameter int unsigned WORD_BITS  = 64,
     parameter int unsigned IDX_BITS   = 6,
     parameter int unsigned DIGIT_BITS = 16,
-    parameter int unsigned MAX_WORDS  = 32
+    parameter int unsigned MAX_WORDS  = 32,
+    parameter int unsigned NIB_BITS   = 4,
+    parameter int unsigned PAIR_BITS  = 5
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -34,6 +36,13 @@ module msl_scalar_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       accept && new_cmd.op == SC_BLIND |-> new_cmd.words != '0 && int'(new_cmd.words) <= MAX_WORDS);
 
+  // A plain digit never reads past the top word of the register
+  plain_window_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && new_cmd.op inside {SC_NIBBLE, SC_PAIR} |->
+      ((new_cmd.op == SC_PAIR) ? (int'(new_cmd.imm) >> PAIR_BITS) : (int'(new_cmd.imm) >> NIB_BITS))
+      <= int'(MAX_WORDS));
+
   token_held :
   assert property (@(posedge clk) disable iff (!rst_n || abort)
       tok_valid && !tok_take |=> tok_valid);
@@ -41,12 +50,13 @@ module msl_scalar_chk
   no_accept_while_digit_pending :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> !d1_valid);
 
-
 endmodule
 
 bind msl_scalar msl_scalar_chk #(
     .WORD_BITS (WORD_BITS),
     .IDX_BITS  (IDX_BITS),
     .DIGIT_BITS(DIGIT_BITS),
-    .MAX_WORDS (MAX_WORDS)
+    .MAX_WORDS (MAX_WORDS),
+    .NIB_BITS  (NIB_BITS),
+    .PAIR_BITS (PAIR_BITS)
 ) u_msl_scalar_chk (.*);

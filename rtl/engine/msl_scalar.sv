@@ -26,6 +26,7 @@ module msl_scalar
   localparam int unsigned PARTS = WORD_BITS / DIGIT_BITS;  // 16x16 products per word
   localparam int unsigned PROD_BITS = WORD_BITS + DIGIT_BITS;
   localparam int unsigned NIB_BITS = $clog2(WORD_BITS / 4);
+  localparam int unsigned PAIR_BITS = $clog2(WORD_BITS / 2);
   localparam int unsigned BIT_BITS = $clog2(WORD_BITS);
   localparam int unsigned WIDX_BITS = 10 - NIB_BITS + 1;
 
@@ -394,6 +395,8 @@ module msl_scalar
   always_comb begin
     if (new_cmd.op == SC_BIT) begin
       pick_index = WIDX_BITS'(new_cmd.imm >> BIT_BITS);
+    end else if (new_cmd.op == SC_PAIR) begin
+      pick_index = WIDX_BITS'(new_cmd.imm >> PAIR_BITS);
     end else begin
       pick_index = WIDX_BITS'(new_cmd.imm >> NIB_BITS);
     end
@@ -414,7 +417,7 @@ module msl_scalar
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
       d1_valid <= 1'b0;
-    end else if (accept && new_cmd.op inside {SC_DIGIT, SC_NIBBLE, SC_BIT}) begin
+    end else if (accept && new_cmd.op inside {SC_DIGIT, SC_NIBBLE, SC_BIT, SC_PAIR}) begin
       d1_valid <= 1'b1;
     end else if (tok_move) begin
       d1_valid <= 1'b0;
@@ -444,10 +447,12 @@ module msl_scalar
   logic         d2_bit;
 
   always_comb begin
-    logic [ WORD_BITS:0] extended;
-    logic [NIB_BITS-1:0] nibble;
+    logic [  WORD_BITS:0] extended;
+    logic [ NIB_BITS-1:0] nibble;
+    logic [PAIR_BITS-1:0] pair;
     extended = {d1_word, d1_below};
     nibble   = d1_pos[NIB_BITS-1:0];
+    pair     = d1_pos[PAIR_BITS-1:0];
     window   = extended[4*nibble+:5];
     low_sum  = {1'b0, window[3:1]} + 4'(window[0]);
     d2_digit = '0;
@@ -459,6 +464,9 @@ module msl_scalar
       end
       SC_NIBBLE: begin
         d2_digit.magnitude = window[4:1];
+      end
+      SC_PAIR: begin
+        d2_digit.magnitude = {2'b00, d1_word[2*pair+:2]};
       end
       default: begin
         d2_bit = d1_word[d1_pos];

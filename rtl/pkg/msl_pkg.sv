@@ -271,7 +271,8 @@ package msl_pkg;
     SC_DIGIT  = 3'd1,  // signed radix-16 Booth digit at window imm
     SC_NIBBLE = 3'd2,  // plain nibble at window imm
     SC_BIT    = 3'd3,  // bit imm as the secret select bit
-    SC_CLEAR  = 3'd4
+    SC_CLEAR  = 3'd4,
+    SC_PAIR   = 3'd5   // plain 2-bit digit at window imm
   } sc_op_e;
 
   typedef struct packed {

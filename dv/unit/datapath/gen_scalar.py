@@ -4,7 +4,7 @@ import argparse
 import random
 from pathlib import Path
 
-SC_BLIND, SC_DIGIT, SC_NIBBLE, SC_BIT, SC_CLEAR = range(5)
+SC_BLIND, SC_DIGIT, SC_NIBBLE, SC_BIT, SC_CLEAR, SC_PAIR = range(6)
 
 
 def booth_digits(value, windows):
@@ -43,9 +43,11 @@ def main():
     out = Writer()
     lines = out.lines
 
-    def blind_case(name, words, r_kind, reg, check_reg_other=None, measure=False):
+    def blind_case(name, words, r_kind, reg, check_reg_other=None, measure=False, prime_minus_one=False):
         k = rng.getrandbits(word * words)
         m = rng.getrandbits(word * words) | (1 << (word * words - 1))
+        if prime_minus_one:
+            m &= ~1
         r = {"zero": 0, "ones": (1 << word) - 1, "rand": rng.getrandbits(word)}[r_kind]
         blinded = k + r * m
         assert blinded < 1 << (word * (words + 1))
@@ -66,6 +68,9 @@ def main():
         for i in range(bits // 4):
             out.cmd(SC_NIBBLE, reg=reg, imm=i)
             out.token(0, (blinded >> (4 * i)) & 15, 0)
+        for i in range(min(bits // 2, 1024)):
+            out.cmd(SC_PAIR, reg=reg, imm=i)
+            out.token(0, (blinded >> (2 * i)) & 3, 0)
         for i in sorted(rng.sample(range(min(bits, 1024)), min(bits, 40))):
             out.cmd(SC_BIT, reg=reg, imm=i)
             out.token(0, 0, (blinded >> i) & 1)
@@ -80,6 +85,12 @@ def main():
                    measure=(r_kind == "rand"))
     for words in (1, 6, 8, 9, 16, 17):
         blind_case(f"blind_{word * (words + 1)}_r_rand", words, "rand", rng.randrange(2))
+
+    # CRT EXPONENTS, d + r (p - 1) with p - 1 even, at half the RSA-2048 and RSA-4096 moduli
+    for words in (1024 // word, min(2048 // word, 127)):
+        for r_kind in ("zero", "ones", "rand"):
+            blind_case(f"blind_crt_{word * (words + 1)}_r_{r_kind}", words, r_kind, rng.randrange(2),
+                       prime_minus_one=True)
 
     # BOTH REGISTERS KEEP THEIR OWN VALUE
     k0 = blind_case("blind_reg0_first", 16, "rand", 0)
