@@ -35,7 +35,7 @@ CTL_OPS = {"NOP": 0, "END": 1, "JMP": 2, "CALL": 3, "RET": 4, "SETC": 5, "LOOP":
 MUL_OPS = {"AB": 0, "ABPC": 1, "ABMC": 2, "LDMOD": 3, "CLEAR": 4}
 AS_OPS = {"ADD": 0, "SUB": 1, "DBL": 2, "COPY": 3, "LDZ": 4, "LDC": 5, "SEL": 6,
           "SCAN": 7, "CANON": 8, "CMP": 9, "CLEAR": 10}
-SC_OPS = {"BLIND": 0, "DIGIT": 1, "NIBBLE": 2, "BIT": 3, "CLEAR": 4}
+SC_OPS = {"BLIND": 0, "DIGIT": 1, "NIBBLE": 2, "BIT": 3, "CLEAR": 4, "PAIR": 5}
 OPS = {"CTL": CTL_OPS, "MUL": MUL_OPS, "AS": AS_OPS, "SC": SC_OPS}
 
 OPCODES = {"ECDSA_SIGN": 0x01, "ECDSA_VERIFY": 0x02, "EC_KEYGEN": 0x03, "ECDH": 0x04,

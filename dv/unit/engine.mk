@@ -10,17 +10,25 @@ ENGINE_RTL := $(ENGINE_BUILD)/common.f -f rtl/lib/lib_chk.f -f rtl/engine/mmul.f
               $(addprefix -f ,$(wildcard rtl/engine/mmul_chk.f rtl/engine/datapath_chk.f)) \
               -f rtl/engine/engine_chk.f
 
-TESTS += test-ucode-model test-seq
+TESTS += test-ucode-model test-ucode-model-rsa test-seq
 
-.PHONY: test-ucode-model test-seq test-seq-refmul ucode
+.PHONY: test-ucode-model test-ucode-model-rsa test-seq test-seq-refmul ucode
 
 # Regenerate the shipped constant and microcode packages from their sources
 ucode:
 	python3 scripts/gen_curve_pkg.py --out rtl/pkg/msl_curve_pkg.sv
 	python3 scripts/ucode_asm.py rtl/ucode/p256_sign.py rtl/ucode/p256_key_load.py \
-	  --out rtl/pkg/msl_ucode_pkg.sv
+	  rtl/ucode/rsa2048_sign.py rtl/ucode/rsa2048_public.py rtl/ucode/rsa3072_sign.py \
+	  rtl/ucode/rsa3072_public.py rtl/ucode/rsa4096_public.py --out rtl/pkg/msl_ucode_pkg.sv
 	verible-verilog-format --inplace rtl/pkg/msl_curve_pkg.sv
 	verible-verilog-format --inplace rtl/pkg/msl_ucode_pkg.sv
+
+# RSA programs on Python integers, keys from the cryptography package. The RSA-4096
+# signature is modelled too, although its length does not fit the remaining count.
+test-ucode-model-rsa:
+	@mkdir -p $(ENGINE_BUILD)
+	@BUILD=$(BUILD) scripts/run_test.sh $@ \
+	  python3 dv/unit/engine/rsa_model.py --keys 1 --seed $(ENGINE_SEED)
 
 # Signatures of the program run on Python integers, against Python's own arithmetic
 test-ucode-model:

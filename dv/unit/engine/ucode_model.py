@@ -162,6 +162,11 @@ class Engine:
                 if self.digit is not None:
                     raise ModelError("digit offered twice")
                 self.digit = (self.booth(self.scalar[f["mod_sel"]], imm), 0)
+            elif op in ("NIBBLE", "PAIR"):
+                if self.digit is not None:
+                    raise ModelError("digit offered twice")
+                width = 4 if op == "NIBBLE" else 2
+                self.digit = ((self.scalar[f["mod_sel"]] >> (width * imm)) & ((1 << width) - 1), 0)
             elif op == "CLEAR":
                 self.scalar = [0, 0]
             else:
@@ -178,11 +183,14 @@ class Engine:
         digit = self.digit[0]
         self.digit = None
         magnitude = abs(digit) if signed else digit
-        if magnitude > entries:
+        if magnitude > (entries if signed else entries - 1):
             raise ModelError("digit beyond the table")
         n = self.modulus(f["mod_sel"], words)[0]
         stride = vw
-        if magnitude == 0:
+        if not signed:
+            base = f["src_a"] + magnitude * ncoords * stride
+            values = [self.read(base + c * stride, vw) for c in range(ncoords)]
+        elif magnitude == 0:
             values = [0] * ncoords
             values[1 % ncoords] = self.read(f["src_b"], vw)
         else:

@@ -1,0 +1,11 @@
+"""RSA-3072 public operation m^e mod N."""
+
+import rsa_common
+
+PROGRAM = ("RSA_PUBLIC", "RSA3072")
+LENGTH = 36000
+FIRST_SLOT = 0
+
+
+def build(asm):
+    rsa_common.public_program(asm, 3072)
