@@ -80,31 +80,31 @@ package msl_ucode_pkg;
           op: opcode_e'(8'h06),
           size: size_e'(8'h04),
           entry: pc_t'(1862),
-          length: 195000
+          length: 218000
       },  // RSA_CRT_SIGN_RSA2048
       '{
           op: opcode_e'(8'h07),
           size: size_e'(8'h04),
           entry: pc_t'(1998),
-          length: 16500
+          length: 18700
       },  // RSA_PUBLIC_RSA2048
       '{
           op: opcode_e'(8'h06),
           size: size_e'(8'h05),
           entry: pc_t'(2103),
-          length: 630000
+          length: 816500
       },  // RSA_CRT_SIGN_RSA3072
       '{
           op: opcode_e'(8'h07),
           size: size_e'(8'h05),
           entry: pc_t'(2311),
-          length: 36000
+          length: 38800
       },  // RSA_PUBLIC_RSA3072
       '{
           op: opcode_e'(8'h07),
           size: size_e'(8'h06),
           entry: pc_t'(2417),
-          length: 64000
+          length: 67600
       }  // RSA_PUBLIC_RSA4096
   };
 

@@ -3,7 +3,7 @@
 import rsa_common
 
 PROGRAM = ("RSA_PUBLIC", "RSA2048")
-LENGTH = 16500
+LENGTH = 18700
 FIRST_SLOT = 0
 
 

@@ -3,7 +3,7 @@
 import rsa_common
 
 PROGRAM = ("RSA_PUBLIC", "RSA3072")
-LENGTH = 36000
+LENGTH = 38800
 FIRST_SLOT = 0
 
 

@@ -3,7 +3,7 @@
 import rsa_common
 
 PROGRAM = ("RSA_CRT_SIGN", "RSA3072")
-LENGTH = 630000
+LENGTH = 816500
 FIRST_SLOT = 0
 
 

@@ -3,7 +3,7 @@
 import rsa_common
 
 PROGRAM = ("RSA_PUBLIC", "RSA4096")
-LENGTH = 64000
+LENGTH = 67600
 FIRST_SLOT = 0
 
 

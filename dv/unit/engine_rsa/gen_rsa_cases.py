@@ -1,0 +1,192 @@
+#!/usr/bin/env python3
+"""Write RSA engine bench jobs: keys from the cryptography package, the key constants the
+key store would hold, and messages that are PKCS #1 v1.5 encodings where the check allows.
+
+Also checks a signature file written by the bench with the cryptography package.
+"""
+
+import argparse
+import hashlib
+import random
+import sys
+
+MASK64 = (1 << 64) - 1
+
+
+def ninv(n):
+    return (-pow(n, -1, 1 << 64)) % (1 << 64)
+
+
+
+SMALL_PRIMES = [x for x in range(3, 2000, 2) if all(x % y for y in range(3, int(x ** 0.5) + 1, 2))]
+
+
+def is_probable_prime(n, rng, rounds=40):
+    if n < 2 or n % 2 == 0:
+        return n == 2
+    if any(n % x == 0 for x in SMALL_PRIMES) or pow(2, n - 1, n) != 1:
+        return False
+    d, r = n - 1, 0
+    while d % 2 == 0:
+        d //= 2
+        r += 1
+    for _ in range(rounds):
+        x = pow(rng.randrange(2, n - 1), d, n)
+        if x in (1, n - 1):
+            continue
+        for _ in range(r - 1):
+            x = x * x % n
+            if x == n - 1:
+                break
+        else:
+            return False
+    return True
+
+
+def random_prime(bits, e, rng):
+    """A prime of exactly bits bits with its top two bits set and gcd(e, p - 1) = 1."""
+    while True:
+        candidate = rng.getrandbits(bits) | (3 << (bits - 2)) | 1
+        if (candidate - 1) % e and is_probable_prime(candidate, rng):
+            return candidate
+
+
+def short_primes(bits, e, rng):
+    """p < q with p*q of bits - 1 bits: q of bits/2 bits, p of bits/2 - 1 bits."""
+    q = random_prime(bits // 2, e, rng)
+    p = random_prime(bits // 2 - 1, e, rng)
+    assert (p * q).bit_length() == bits - 1 and p < q
+    return p, q
+
+def make_key(bits, rng, short=False, p_below_q=False):
+    from cryptography.hazmat.primitives.asymmetric import rsa
+    # The library does not give every odd modulus length, so short moduli use own primes
+    if short:
+        p, q = short_primes(bits, 65537, rng)
+        return {"p": p, "q": q, "e": 65537}
+    size = bits
+    while True:
+        numbers = rsa.generate_private_key(public_exponent=65537, key_size=size).private_numbers()
+        p, q = numbers.p, numbers.q
+        if (p_below_q and p > q) or (not p_below_q and rng.random() < 0.5):
+            p, q = q, p
+        if (p * q).bit_length() == size:
+            return {"p": p, "q": q, "e": 65537}
+
+
+def pkcs1(message, nbytes):
+    prefix = bytes.fromhex("3031300d060960864801650304020105000420")
+    digest = prefix + hashlib.sha256(message).digest()
+    block = b"\x00\x01" + b"\xff" * (nbytes - len(digest) - 3) + b"\x00" + digest
+    return int.from_bytes(block, "big")
+
+
+def job_line(name, bits, kind, key, m, r_p, r_q, message=b"", status="ok", dp=None):
+    p, q, e = key["p"], key["q"], key["e"]
+    n = p * q
+    d = pow(e, -1, (p - 1) * (q - 1))
+    dp = d % (p - 1) if dp is None else dp
+    dq = d % (q - 1)
+    s = bits // 64
+    h = s // 2
+    rp = 1 << (64 * h + 2)
+    rn = 1 << (64 * s + 2)
+    fields = [m, n, e, p, q, dp, dq, pow(q, -1, p), d, rp * rp % p, rp * rp % q, rn * rn % n,
+              ninv(p), ninv(q), ninv(n), r_p, r_q]
+    text = " ".join(f"{v:x}" for v in fields)
+    return f"{name} {bits} {kind} {status} {message.hex() or '-'} {text}"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--keys", type=int, default=3, help="random keys per size")
+    parser.add_argument("--sizes", default="2048,3072")
+    parser.add_argument("--public-sizes", default="4096", help="sizes with RSA_PUBLIC jobs only")
+    parser.add_argument("--out")
+    parser.add_argument("--check", help="signature file to verify")
+    parser.add_argument("--min-count", type=int, default=1)
+    args = parser.parse_args()
+    if args.check:
+        return check(args.check, args.min_count)
+    rng = random.Random(args.seed)
+    lines = []
+    for bits in (int(x) for x in args.public_sizes.split(",") if x):
+        for index in range(args.keys):
+            key = make_key(bits, rng)
+            lines.append(job_line(f"rsa{bits}_key{index}", bits, "public", key,
+                                  rng.randrange(key["p"] * key["q"]), 0, 0))
+        key = make_key(bits, rng)
+        n = key["p"] * key["q"]
+        for name, value in (("m_zero", 0), ("m_one", 1), ("m_n_less_1", n - 1)):
+            lines.append(job_line(f"rsa{bits}_{name}", bits, "public", key, value, 0, 0))
+    for bits in (int(x) for x in args.sizes.split(",")):
+        nbytes = bits // 8
+        for index in range(args.keys):
+            key = make_key(bits, rng)
+            message = rng.getrandbits(128).to_bytes(16, "big")
+            m = pkcs1(message, nbytes)
+            r_p, r_q = rng.getrandbits(64), rng.getrandbits(64)
+            lines.append(job_line(f"rsa{bits}_key{index}", bits, "sign", key, m, r_p, r_q, message))
+            lines.append(job_line(f"rsa{bits}_key{index}", bits, "public", key,
+                                  rng.randrange(key["p"] * key["q"]), 0, 0))
+        if args.keys < 8:
+            # EDGE VALUES
+            key = make_key(bits, rng)
+            n = key["p"] * key["q"]
+            message = b"edge"
+            m = pkcs1(message, nbytes)
+            lines.append(job_line(f"rsa{bits}_r_zero", bits, "sign", key, m, 0, 0, message))
+            lines.append(job_line(f"rsa{bits}_r_ones", bits, "sign", key, m, MASK64, MASK64,
+                                  message))
+            for name, value in (("m_zero", 0), ("m_one", 1), ("m_n_less_1", n - 1)):
+                lines.append(job_line(f"rsa{bits}_{name}", bits, "sign", key, value,
+                                      rng.getrandbits(64), rng.getrandbits(64)))
+                lines.append(job_line(f"rsa{bits}_{name}", bits, "public", key, value, 0, 0))
+            lines.append(job_line(f"rsa{bits}_dp_one", bits, "sign", key, m, rng.getrandbits(64),
+                                  rng.getrandbits(64), status="fault", dp=1))
+            lines.append(job_line(f"rsa{bits}_dp_p_less_2", bits, "sign", key, m,
+                                  rng.getrandbits(64), rng.getrandbits(64), status="fault",
+                                  dp=key["p"] - 2))
+            short = make_key(bits, rng, short=True, p_below_q=True)
+            message = b"short modulus"
+            lines.append(job_line(f"rsa{bits}_short_p_below_q", bits, "sign", short,
+                                  pkcs1(message, nbytes), rng.getrandbits(64),
+                                  rng.getrandbits(64), message))
+            lines.append(job_line(f"rsa{bits}_short_p_below_q", bits, "public", short,
+                                  rng.randrange(short["p"] * short["q"]), 0, 0))
+    with open(args.out, "w", encoding="ascii") as handle:
+        handle.write("\n".join(lines) + "\n")
+    return 0
+
+
+def check(path, min_count):
+    """Lines "name n e message s" from the bench, verified as PKCS #1 v1.5 SHA-256 signatures."""
+    from cryptography.exceptions import InvalidSignature
+    from cryptography.hazmat.primitives import hashes
+    from cryptography.hazmat.primitives.asymmetric import padding, rsa
+    count = 0
+    failures = 0
+    with open(path, encoding="ascii") as handle:
+        for line in handle:
+            name, n, e, message, sig = line.split()
+            n, e, sig = int(n, 16), int(e, 16), int(sig, 16)
+            public = rsa.RSAPublicNumbers(e, n).public_key()
+            nbytes = (n.bit_length() + 7) // 8
+            try:
+                public.verify(sig.to_bytes(nbytes, "big"), bytes.fromhex(message),
+                              padding.PKCS1v15(), hashes.SHA256())
+                count += 1
+            except InvalidSignature:
+                print(f"TEST rsa_library_verify FAIL {name} rejected")
+                failures += 1
+    if failures == 0 and count < min_count:
+        print(f"TEST rsa_library_verify FAIL only {count} signatures, {min_count} expected")
+        return 1
+    if failures == 0:
+        print(f"TEST rsa_library_verify PASS {count} signatures")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
