@@ -43,7 +43,9 @@ First review
      - high
      - Read locks held until each unit's last read, writers stall, and an
        assertion checks that no write hits a locked register
-     - ``test-seq`` (write-after-read on a multiplier source)
+     - ``test-seq`` (write-after-read on a multiplier source),
+       ``test-engine-rsa`` (every window's scan rewrites the entry register
+       that the product of the window before reads)
    * - R4
      - An operand split at a 4 KiB boundary is read as two bursts with
        different IDs, the second returns first, and the most significant word
@@ -85,7 +87,12 @@ First review
      - high
      - Quotient loop of at most 7 cycles, result forwarding into dependent
        products, verify with e in 2-bit windows
-     - ``test-mmul`` figures. RSA program not built yet
+     - ``test-mmul`` figures, and ``test-engine-rsa`` measures the sign at the
+       engine ports. With the present multiplier (8-cycle quotient loop,
+       dependent start 19 cycles) a chain product follows its producer after
+       146 cycles instead of 128, and the sign takes about 218,000 cycles, over
+       budget. The same schedule with the 7-cycle loop and 6-cycle start of
+       the plan keeps the lanes busy and comes to about 192,000
    * - R9
      - 256-bit products missed their latency and issue interval with eight
        product slots and an 8-cycle loop

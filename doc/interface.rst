@@ -419,7 +419,7 @@ otherwise the job ends INVALID_LENGTH. The key field is present only when
    * - 0x08
      - KEY_LOAD
      - 0..6
-     - key material (EC: d)
+     - key material (EC: d, RSA: see below)
      - none
 
 ``e`` is the message representative, already truncated to the bit length of
@@ -429,6 +429,10 @@ and reduces it modulo n.
 Implemented programs: ECDSA_SIGN on P-256 and KEY_LOAD of P-256 keys. Every
 other opcode and size pair passes decode and then completes
 ``NOT_SUPPORTED`` without using an engine.
+
+The engine also holds the RSA_PUBLIC programs at all three RSA sizes and the
+RSA_CRT_SIGN programs at 2,048 and 3,072 bits. The dispatcher does not stage
+them yet, so these pairs still complete ``NOT_SUPPORTED``.
 
 ECDSA sign
 ~~~~~~~~~~
@@ -442,6 +446,133 @@ usual r = x(kG) mod n, s = k^-1 (e + r*d) mod n, and does not depend on w5.
 When r or s is zero the job ends ZERO_RESULT and nothing is written. A private
 key d from a slot is used as stored. An inline d must satisfy 0 < d < n, else
 the job ends INVALID_INPUT.
+
+RSA CRT sign
+~~~~~~~~~~~~
+
+The key comes from a slot. With N of L bytes, p and q are taken as L/2-byte
+values. The job takes two entropy words, w0 and w1, and blinds the CRT
+exponents with them:
+
+  d_p' = d_p + w0*(p - 1),  d_q' = d_q + w1*(q - 1)
+
+Both have 64 bits more than p (1,088 bits at RSA-2048) and are used in fixed
+4-bit windows over that whole length, each window reading every entry of a
+16-entry table. The signature is
+
+  s_p = m^d_p' mod p,  s_q = m^d_q' mod q,  s = s_q + q*((s_p - s_q)*q_inv mod p)
+
+where q_inv = q^-1 mod p. Before s is released the engine computes s^e mod N
+with e in 2-bit windows over its whole 32-bit field and compares it with m.
+A mismatch ends the job FAULT and no result bytes are written. The result does
+not depend on w0 or w1.
+
+RSA public
+~~~~~~~~~~
+
+RSA_PUBLIC returns m^e mod N for verification and encryption. The exponent is
+used in 2-bit windows over its whole 4-byte field, so the cycle count depends
+only on the size. The job ends INVALID_INPUT unless m < N and e is odd and
+greater than 1. It uses no entropy.
+
+RSA key material
+~~~~~~~~~~~~~~~~
+
+A KEY_LOAD at an RSA size takes the input buffer as N (L bytes), e (4 bytes),
+then p, q, d_p, d_q and q_inv (L/2 bytes each), 7L/2 + 4 bytes in all. The
+load program computes R^2 mod p, q and N and the three values n' = -x^-1 mod
+2^64, and checks p*q = N and q_inv*q = 1 mod p by public compares. A key that
+fails a check ends INVALID_INPUT and the slot stays empty. The KEY_LOAD program
+for RSA is not implemented yet. Its n' values need a 64-bit inverse, and no
+engine unit writes an integer product back to the context today.
+
+The slot holds the key as 64-bit words, least significant word first, with
+h = L/16 words for a value modulo p or q and s = L/8 for one modulo N:
+
+.. list-table:: RSA key slot (word offsets)
+   :header-rows: 1
+
+   * - Offset
+     - Words
+     - Content
+   * - 0
+     - h
+     - p
+   * - h
+     - h
+     - q
+   * - 2h
+     - h
+     - d_p
+   * - 3h
+     - h
+     - d_q
+   * - 4h
+     - h
+     - q_inv
+   * - 5h
+     - s
+     - N
+   * - 5h + s
+     - h
+     - R^2 mod p, R = 2^(64h + 2)
+   * - 6h + s
+     - h
+     - R^2 mod q
+   * - 7h + s
+     - s
+     - R^2 mod N, R = 2^(64s + 2)
+   * - 7h + 2s
+     - 4
+     - e, n' of p, q and N
+
+At RSA-4096 this is 356 of the 384 words of a slot. Every R^2 value is below
+its modulus.
+
+RSA context map
+~~~~~~~~~~~~~~~
+
+Before an RSA job starts, the dispatcher places its operands in the context at
+the word addresses below. Every value of h or s words is followed by one zero
+word, so a field at RSA-4096 takes h + 1 or s + 1 words. RSA_PUBLIC uses m, N,
+e and n' of N only. The result is written over m, s words, and only then
+unloaded.
+
+.. list-table:: RSA staging addresses (64-bit words)
+   :header-rows: 1
+
+   * - Address
+     - Content
+   * - 0
+     - m, then the result
+   * - 72
+     - N
+   * - 144
+     - e
+   * - 146, 147
+     - w0, w1
+   * - 148, 149, 150
+     - n' of p, q and N
+   * - 152
+     - p
+   * - 192
+     - q
+   * - 232
+     - q_inv
+   * - 272
+     - R^2 mod N
+   * - 864
+     - d_p
+   * - 904
+     - d_q
+   * - 944
+     - R^2 mod p
+   * - 984
+     - R^2 mod q
+
+RSA_PUBLIC computes R mod N and R^2 mod N itself. Its n' of N must still be
+staged, because the engine has no 64-bit integer product that writes back to
+the context.
 
 Range checks
 ~~~~~~~~~~~~
