@@ -8,12 +8,12 @@ MMUL_VFLAGS := --binary --timing --assert -Wno-fatal -j $(JOBS) --x-assign uniqu
 TESTS += test-mmul test-mmul-w16
 
 $(MMUL_BUILD)/w64/tb_mmul: $(MMUL_SOURCES)
-	$(VERILATOR) $(MMUL_VFLAGS) -f rtl/common.f -f rtl/engine/mmul.f -f rtl/engine/mmul_chk.f rtl/chk/msl_fifo_chk.sv \
+	$(VERILATOR) $(MMUL_VFLAGS) -f rtl/common.f -f rtl/engine/mmul.f -f rtl/engine/mmul_chk.f rtl/chk/msl_fifo_chk.sv rtl/chk/msl_ram_1r1w_chk.sv \
 	  dv/unit/mmul/tb_mmul.sv dv/unit/mmul/mmul_dpi.c -GWORD_BITS=64 -GLANES=8 \
 	  -Mdir $(MMUL_BUILD)/w64 -o tb_mmul >$(MMUL_BUILD)/build-w64.log 2>&1 || (tail -40 $(MMUL_BUILD)/build-w64.log; false)
 
 $(MMUL_BUILD)/w16/tb_mmul: $(MMUL_SOURCES)
-	$(VERILATOR) $(MMUL_VFLAGS) -f rtl/common.f -f rtl/engine/mmul.f -f rtl/engine/mmul_chk.f rtl/chk/msl_fifo_chk.sv \
+	$(VERILATOR) $(MMUL_VFLAGS) -f rtl/common.f -f rtl/engine/mmul.f -f rtl/engine/mmul_chk.f rtl/chk/msl_fifo_chk.sv rtl/chk/msl_ram_1r1w_chk.sv \
 	  dv/unit/mmul/tb_mmul.sv dv/unit/mmul/mmul_dpi.c -GWORD_BITS=16 -GLANES=2 \
 	  -Mdir $(MMUL_BUILD)/w16 -o tb_mmul >$(MMUL_BUILD)/build-w16.log 2>&1 || (tail -40 $(MMUL_BUILD)/build-w16.log; false)
 

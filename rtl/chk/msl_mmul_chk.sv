@@ -3,7 +3,8 @@ module msl_mmul_chk #(
     parameter int unsigned WORD_BITS = 64,
     parameter int unsigned SLOTS = 12,
     parameter int unsigned SLOT_ID_BITS = 4,
-    parameter int unsigned CACHE_ROWS = 8
+    parameter int unsigned CACHE_ROWS = 8,
+    parameter int unsigned MAX_WORDS = 64
 ) (
     input logic clk,
     input logic rst_n,
@@ -44,7 +45,9 @@ module msl_mmul_chk #(
     input logic              [                   3:0]                res_row_index    [         2],
     input logic              [msl_pkg::CTX_BANKS-1:0][WORD_BITS-1:0] res_row_data     [         2],
     input logic                                                      res_done,
-    input logic              [      SLOT_ID_BITS-1:0]                res_done_slot
+    input logic              [      SLOT_ID_BITS-1:0]                res_done_slot,
+    input logic                                                      acc_bypass,
+    input logic                                                      acc_scrub_busy
 );
 
   import msl_pkg::*;
@@ -110,6 +113,10 @@ module msl_mmul_chk #(
     end
   end
 
+  product_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept_product |-> (32'(cmd_bits.words) <= MAX_WORDS));
+
   single_producer :
   assert property (@(posedge clk) disable iff (!rst_n)
       accept_product |-> (a_matches <= 1) && (b_matches <= 1));
@@ -166,6 +173,13 @@ module msl_mmul_chk #(
     below_twice = (value < (modulus << 1));
   end
 
+  // ACCUMULATOR
+  accumulator_bypass_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) acc_bypass);
+
+  accumulator_scrub_finished :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(acc_scrub_busy));
+
   result_below_twice_modulus :
   assert property (@(posedge clk) disable iff (!rst_n || abort) check_q |-> below_twice);
 
@@ -175,7 +189,8 @@ bind msl_mmul msl_mmul_chk #(
     .WORD_BITS(WORD_BITS),
     .SLOTS(SLOTS),
     .SLOT_ID_BITS(SLOT_ID_BITS),
-    .CACHE_ROWS(CACHE_ROWS)
+    .CACHE_ROWS(CACHE_ROWS),
+    .MAX_WORDS(MAX_WORDS)
 ) u_msl_mmul_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -213,5 +228,7 @@ bind msl_mmul msl_mmul_chk #(
     .res_row_index(res_row_index),
     .res_row_data(res_row_data),
     .res_done(res_done),
-    .res_done_slot(res_done_slot)
+    .res_done_slot(res_done_slot),
+    .acc_bypass(acc_bypass),
+    .acc_scrub_busy(acc_scrub_busy)
 );

@@ -18,6 +18,12 @@ module msl_ram_1r1w_chk #(
   write_address_known :
   assert property (@(posedge clk) wr_en |-> !$isunknown(wr_addr));
 
+  read_address_in_range :
+  assert property (@(posedge clk) rd_en |-> (32'(rd_addr) < DEPTH));
+
+  write_address_in_range :
+  assert property (@(posedge clk) wr_en |-> (32'(wr_addr) < DEPTH));
+
 endmodule
 
 bind msl_ram_1r1w msl_ram_1r1w_chk #(.DEPTH(DEPTH)) u_msl_ram_1r1w_chk (.*);

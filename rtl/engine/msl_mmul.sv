@@ -1,7 +1,11 @@
 // Montgomery multiplier: word-serial CIOS over carry-save lanes with a radix-4 guard step
 module msl_mmul #(
-    parameter int unsigned WORD_BITS = 64,
-    parameter int unsigned LANES = 8
+    parameter int unsigned WORD_BITS   = 64,
+    parameter int unsigned LANES       = 8,
+    parameter int unsigned SMALL_SLOTS = 12,  // slots of up to SMALL_WORDS words
+    parameter int unsigned LARGE_SLOTS = 2,   // slots of up to MAX_WORDS words
+    parameter int unsigned SMALL_WORDS = 16,
+    parameter int unsigned MAX_WORDS   = 64
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
@@ -24,10 +28,6 @@ module msl_mmul #(
   localparam int unsigned ACC_EXTRA = 5;
   localparam int unsigned ACC_BITS = WORD_BITS + ACC_EXTRA;
   localparam int unsigned ROW = CTX_BANKS;
-  localparam int unsigned MAX_WORDS = 64;
-  localparam int unsigned SMALL_WORDS = 16;  // a 1,024-bit product at 64-bit words
-  localparam int unsigned SMALL_SLOTS = 12;
-  localparam int unsigned LARGE_SLOTS = 2;
   localparam int unsigned SLOTS = SMALL_SLOTS + LARGE_SLOTS;
   localparam int unsigned SLOT_ID_BITS = $clog2(SLOTS);
   localparam int unsigned OP_ROWS_SMALL = (SMALL_WORDS + ROW) / ROW;
@@ -41,7 +41,7 @@ module msl_mmul #(
   localparam int unsigned ACC_ROWS = SMALL_SLOTS * ACC_ROWS_SMALL + LARGE_SLOTS * ACC_ROWS_LARGE;
   localparam int unsigned ACC_ROW_BITS = $clog2(ACC_ROWS);
   localparam int unsigned BANK_BITS = $clog2(WINDOW);
-  localparam int unsigned CACHE_ROWS = MAX_WORDS / ROW;
+  localparam int unsigned CACHE_ROWS = 64 / ROW;  // always both entries of the cache
 
   typedef logic [WORD_BITS-1:0] word_t;
   typedef logic [ACC_BITS-1:0] acc_t;
@@ -736,10 +736,12 @@ module msl_mmul #(
   // ACCUMULATE
   // ===========================================================================
   beat_t acc_info;
+  logic  acc_bypass;
+  logic  acc_scrub_busy;
 
   assign acc_info = beat_q[3];
 
-  // clearing a slot's rows at allocation keeps the unused part of its ring at zero
+  // a slot's rows read as zero from its allocation until each is first written
   msl_mmul_acc #(
       .WORD_BITS(WORD_BITS),
       .LANES    (LANES),
@@ -749,6 +751,10 @@ module msl_mmul #(
       .clk            (clk),
       .rst_n          (rst_n),
       .clear          (clear_all),
+      .read_valid     (beat_q[2].valid),
+      .read_bank      (beat_q[2].bank),
+      .read_row       (beat_q[2].row),
+      .read_row_next  (beat_q[2].row_next),
       .beat_valid     (acc_info.valid),
       .beat_first     (acc_info.first),
       .beat_last      (acc_info.last),
@@ -768,7 +774,9 @@ module msl_mmul #(
       .clear_rows     (acc_span(alloc_slot)),
       .win_valid      (win_valid),
       .win_sum        (win_sum),
-      .win_carry      (win_carry)
+      .win_carry      (win_carry),
+      .bypass_taken   (acc_bypass),
+      .scrub_busy     (acc_scrub_busy)
   );
 
   always_ff @(posedge clk) begin

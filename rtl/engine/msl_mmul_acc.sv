@@ -9,6 +9,12 @@ module msl_mmul_acc #(
     input logic rst_n,
     input logic clear,
 
+    // read side of the next beat, a cycle ahead of its update
+    input logic                         read_valid,
+    input logic [$clog2(LANES/2+2)-1:0] read_bank,
+    input logic [     $clog2(ROWS)-1:0] read_row,
+    input logic [     $clog2(ROWS)-1:0] read_row_next,
+
     // one beat leaving the lanes
     input logic beat_valid,
     input logic beat_first,
@@ -33,7 +39,10 @@ module msl_mmul_acc #(
     // updated window, one cycle later
     output logic                win_valid,
     output logic [ACC_BITS-1:0] win_sum  [LANES/2+2],
-    output logic [ACC_BITS-1:0] win_carry[LANES/2+2]
+    output logic [ACC_BITS-1:0] win_carry[LANES/2+2],
+
+    output logic bypass_taken,
+    output logic scrub_busy
 );
 
   localparam int unsigned HALF = LANES / 2;
@@ -46,24 +55,47 @@ module msl_mmul_acc #(
   typedef logic [ROW_BITS-1:0] row_t;
   typedef logic [BANK_BITS-1:0] bank_t;
 
-  acc_t sum_q      [WINDOW] [ ROWS];
-  acc_t carry_q    [WINDOW] [ ROWS];
-  acc_t bank_sum   [WINDOW];
-  acc_t bank_carry [WINDOW];
-  acc_t old_sum    [WINDOW];
-  acc_t old_carry  [WINDOW];
-  acc_t terms      [WINDOW] [TERMS];
-  acc_t new_pair   [WINDOW] [    2];
-  acc_t write_sum  [WINDOW];
-  acc_t write_carry[WINDOW];
-  row_t bank_row   [WINDOW];
+  localparam int unsigned PAIR_BITS = 2 * ACC_BITS;
 
-  // WINDOW READ
+  typedef logic [PAIR_BITS-1:0] pair_t;
+
+  logic  valid_q       [WINDOW] [ ROWS];
+  row_t  read_rows     [WINDOW];
+  logic  ram_read;
+  row_t  ram_read_row  [WINDOW];
+  pair_t ram_data      [WINDOW];
+  logic  ram_write     [WINDOW];
+  row_t  ram_write_row [WINDOW];
+  pair_t ram_write_data[WINDOW];
+  logic  read_valid_q  [WINDOW];
+  logic  bypass_q      [WINDOW];
+  pair_t bypass_data_q [WINDOW];
+  acc_t  bank_sum      [WINDOW];
+  acc_t  bank_carry    [WINDOW];
+  acc_t  old_sum       [WINDOW];
+  acc_t  old_carry     [WINDOW];
+  acc_t  terms         [WINDOW] [TERMS];
+  acc_t  new_pair      [WINDOW] [    2];
+  acc_t  write_sum     [WINDOW];
+  acc_t  write_carry   [WINDOW];
+  row_t  bank_row      [WINDOW];
+
+  // READ ADDRESSES OF THE NEXT BEAT
   always_comb begin
     for (int unsigned bank = 0; bank < WINDOW; bank++) begin
-      bank_row[bank]   = (bank_t'(bank) >= beat_bank) ? beat_row : beat_row_next;
-      bank_sum[bank]   = sum_q[bank][bank_row[bank]];
-      bank_carry[bank] = carry_q[bank][bank_row[bank]];
+      read_rows[bank] = (bank_t'(bank) >= read_bank) ? read_row : read_row_next;
+    end
+  end
+
+  // WINDOW READ
+  // A row written at the edge that also reads it comes from the bypass register.
+  always_comb begin
+    for (int unsigned bank = 0; bank < WINDOW; bank++) begin
+      pair_t pair;
+      bank_row[bank] = (bank_t'(bank) >= beat_bank) ? beat_row : beat_row_next;
+      pair = bypass_q[bank] ? bypass_data_q[bank] : (read_valid_q[bank] ? ram_data[bank] : '0);
+      bank_sum[bank] = pair[PAIR_BITS-1:ACC_BITS];
+      bank_carry[bank] = pair[ACC_BITS-1:0];
     end
     for (int unsigned w = 0; w < WINDOW; w++) begin
       int unsigned bank;
@@ -141,33 +173,88 @@ module msl_mmul_acc #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      for (int unsigned bank = 0; bank < WINDOW; bank++) begin
-        for (int unsigned row = 0; row < ROWS; row++) begin
-          sum_q[bank][row]   <= '0;
-          carry_q[bank][row] <= '0;
-        end
-      end
-    end else begin
-      if (clear_valid) begin
-        for (int unsigned row = 0; row < ROWS; row++) begin
-          if ((row_t'(row) >= clear_first) && (row_t'(row) < clear_first + clear_rows)) begin
-            for (int unsigned bank = 0; bank < WINDOW; bank++) begin
-              sum_q[bank][row]   <= '0;
-              carry_q[bank][row] <= '0;
-            end
-          end
-        end
-      end
+  // ROW STORAGE
+  // After a reset or a clear the scrub writes zeros into every invalid row in the cycles without
+  // a beat, then reads one row back so that no RAM output register keeps a word of the job.
+  logic scrub_q;
+  row_t scrub_row_q;
+  logic scrub_read_q;
+
+  always_comb begin
+    ram_read = read_valid || scrub_read_q;
+    for (int unsigned bank = 0; bank < WINDOW; bank++) begin
+      ram_read_row[bank] = read_valid ? read_rows[bank] : '0;
       if (beat_valid) begin
-        for (int unsigned bank = 0; bank < WINDOW; bank++) begin
-          sum_q[bank][bank_row[bank]]   <= write_sum[bank];
-          carry_q[bank][bank_row[bank]] <= write_carry[bank];
-        end
+        ram_write[bank]      = 1'b1;
+        ram_write_row[bank]  = bank_row[bank];
+        ram_write_data[bank] = {write_sum[bank], write_carry[bank]};
+      end else begin
+        ram_write[bank]      = scrub_q && !valid_q[bank][scrub_row_q];
+        ram_write_row[bank]  = scrub_row_q;
+        ram_write_data[bank] = '0;
       end
     end
   end
+
+  for (genvar bank = 0; bank < WINDOW; bank++) begin : g_bank
+    msl_ram_1r1w #(
+        .DEPTH(ROWS),
+        .WIDTH(PAIR_BITS)
+    ) u_ram (
+        .clk    (clk),
+        .rd_en  (ram_read),
+        .rd_addr(ram_read_row[bank]),
+        .rd_data(ram_data[bank]),
+        .wr_en  (ram_write[bank]),
+        .wr_addr(ram_write_row[bank]),
+        .wr_data(ram_write_data[bank])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      scrub_q      <= 1'b1;
+      scrub_row_q  <= '0;
+      scrub_read_q <= 1'b0;
+      for (int unsigned bank = 0; bank < WINDOW; bank++) begin
+        read_valid_q[bank]  <= 1'b0;
+        bypass_q[bank]      <= 1'b0;
+        bypass_data_q[bank] <= '0;
+        for (int unsigned row = 0; row < ROWS; row++) valid_q[bank][row] <= 1'b0;
+      end
+    end else begin
+      if (!read_valid) scrub_read_q <= 1'b0;
+      if (scrub_q && !beat_valid) begin
+        scrub_row_q <= scrub_row_q + row_t'(1);
+        if (scrub_row_q == row_t'(ROWS - 1)) begin
+          scrub_q      <= 1'b0;
+          scrub_read_q <= 1'b1;
+        end
+      end
+
+      if (clear_valid) begin
+        for (int unsigned row = 0; row < ROWS; row++) begin
+          if ((row_t'(row) >= clear_first) && (row_t'(row) < clear_first + clear_rows)) begin
+            for (int unsigned bank = 0; bank < WINDOW; bank++) valid_q[bank][row] <= 1'b0;
+          end
+        end
+      end
+      for (int unsigned bank = 0; bank < WINDOW; bank++) begin
+        if (beat_valid) valid_q[bank][bank_row[bank]] <= 1'b1;
+        read_valid_q[bank] <= read_valid && valid_q[bank][read_rows[bank]];
+        bypass_q[bank] <= read_valid && beat_valid && (read_rows[bank] == bank_row[bank]);
+        if (beat_valid) bypass_data_q[bank] <= {write_sum[bank], write_carry[bank]};
+      end
+    end
+  end
+
+  always_comb begin
+    bypass_taken = 1'b0;
+    for (int unsigned bank = 0; bank < WINDOW; bank++)
+    bypass_taken = bypass_taken || bypass_q[bank];
+  end
+
+  assign scrub_busy = scrub_q || scrub_read_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin

@@ -62,6 +62,69 @@ module tb_mmul;
   always #1 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
 
+  // WATCHDOG
+  // A busy unit without a single event for STALL_LIMIT cycles has hung, and a run past
+  // CYCLE_LIMIT has lost its way. Either ends the run with a failing verdict.
+  localparam longint STALL_LIMIT = 50000;
+  localparam longint CYCLE_LIMIT = 40000000;
+  longint last_progress = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || idle || cmd_if.rel_valid || cmd_if.wb_valid || (ram_if.rd_req && ram_if.rd_gnt)
+        || (ram_if.wr_req && ram_if.wr_gnt) || (fwd_if.valid && fwd_if.ready)) begin
+      last_progress <= cycle;
+    end else if (cycle - last_progress > STALL_LIMIT) begin
+      $display("TEST mmul-watchdog FAIL no event for %0d cycles, at cycle %0d", STALL_LIMIT, cycle);
+      $finish;
+    end
+    if (cycle > CYCLE_LIMIT) begin
+      $display("TEST mmul-watchdog FAIL run longer than %0d cycles", CYCLE_LIMIT);
+      $finish;
+    end
+  end
+
+  // ABORT TRIGGER
+  // Once armed, abort is raised for one cycle as soon as a slot is seen in abort_state (or every
+  // slot is busy, for ALL_BUSY). The slot states present in the abort cycle are recorded.
+  localparam logic [2:0] STATE_LOAD = 3'd1;
+  localparam logic [2:0] STATE_RUN = 3'd2;
+  localparam logic [2:0] STATE_FINISH = 3'd3;
+  localparam logic [2:0] STATE_DONE = 3'd4;
+  localparam logic [2:0] STATE_HOLD = 3'd5;
+  localparam logic [2:0] ALL_BUSY = 3'd7;
+
+  bit         abort_armed = 1'b0;
+  bit         abort_fired = 1'b0;
+  logic [2:0] abort_state;
+  bit   [7:0] abort_seen;
+  bit         abort_all_busy;
+
+  always @(posedge clk) begin
+    bit hit;
+    bit all_busy;
+    if (abort && abort_fired) begin
+      all_busy = 1'b1;
+      foreach (dut.slot_state_bits[slot]) begin
+        abort_seen[dut.slot_state_bits[slot]] = 1'b1;
+        if (dut.slot_state_bits[slot] == 3'd0) all_busy = 1'b0;
+      end
+      abort_all_busy = all_busy;
+      abort <= 1'b0;
+    end
+    if (abort_armed && !abort_fired) begin
+      hit = 1'b0;
+      all_busy = 1'b1;
+      foreach (dut.slot_state_bits[slot]) begin
+        if (dut.slot_state_bits[slot] == abort_state) hit = 1'b1;
+        if (dut.slot_state_bits[slot] == 3'd0) all_busy = 1'b0;
+      end
+      if ((abort_state == ALL_BUSY) ? all_busy : hit) begin
+        abort <= 1'b1;
+        abort_fired = 1'b1;
+      end
+    end
+  end
+
   // +trace prints progress every 2,000 cycles
   bit trace = 1'b0;
   initial trace = $test$plusargs("trace");
@@ -354,7 +417,7 @@ module tb_mmul;
     cmd_if.valid = 1'b1;
     forever begin
       @(posedge clk);
-      if (cmd_if.ready) break;
+      if (cmd_if.ready || abort_fired) break;
     end
     @(negedge clk);
     cmd_if.valid = 1'b0;
@@ -474,6 +537,7 @@ module tb_mmul;
           && ((dst_reg != a_reg) || (regs.writer[a_reg] < 0)) && ((dst_reg != b_reg) || (regs.writer[b_reg] < 0))) begin
         break;
       end
+      if (abort_fired) return;
       @(posedge clk);
     end
 
@@ -639,6 +703,7 @@ module tb_mmul;
     foreach (records[index]) records[index].discarded = 1'b1;
     records.delete();
     for (int unsigned tag = 0; tag < TAGS; tag++) tag_owner[tag] = -1;
+    check_secrets({name, "-secrets"});
     // nothing from before survives, so the modulus is loaded again
     run_batch(name, bits, 1'b0, 30, 40, 1'b0);
   endtask
@@ -688,6 +753,157 @@ module tb_mmul;
     end
     if (nonzero == 0) $display("TEST %s PASS", name);
     else $display("TEST %s FAIL %0d cache words survive", name, nonzero);
+  endtask
+
+  // ===========================================================================
+  // SECRETS LEFT IN STORAGE
+  // ===========================================================================
+  localparam int unsigned WINDOW = LANES / 2 + 2;
+
+  bit peek_request = 1'b0;
+  int acc_nonzero[WINDOW];
+
+  // accumulator RAM words and valid bits, counted at one edge on request
+  for (genvar bank = 0; bank < WINDOW; bank++) begin : g_peek
+    always @(posedge clk) begin
+      if (peek_request) begin
+        acc_nonzero[bank] = 0;
+        for (int row = 0; row < $size(dut.u_acc.g_bank[bank].u_ram.storage); row++) begin
+          if (dut.u_acc.g_bank[bank].u_ram.storage[row] != '0) acc_nonzero[bank]++;
+          if (dut.u_acc.valid_q[bank][row]) acc_nonzero[bank]++;
+        end
+        if (dut.u_acc.g_bank[bank].u_ram.rd_data != '0) acc_nonzero[bank]++;
+        if (dut.u_acc.bypass_data_q[bank] != '0) acc_nonzero[bank]++;
+      end
+    end
+  end
+
+  function automatic int nonzero_registers();
+    int count = 0;
+    for (int row = 0; row < $size(dut.op_a_q); row++) begin
+      if (dut.op_a_q[row] != '0) count++;
+      if (dut.op_b_q[row] != '0) count++;
+    end
+    for (int row = 0; row < $size(dut.cache_q); row++) if (dut.cache_q[row] != '0) count++;
+    foreach (dut.slot_c[slot]) begin
+      if (dut.slot_c[slot] != '0) count++;
+      if (dut.slot_m[slot] != '0) count++;
+      if (dut.slot_a[slot] != '0) count++;
+      if (dut.slot_b0[slot] != '0) count++;
+    end
+    foreach (dut.win_sum[word])
+    if ((dut.win_sum[word] != '0) || (dut.win_carry[word] != '0)) count++;
+    if ((dut.n_prime_q[0] != '0) || (dut.n_prime_q[1] != '0)) count++;
+    if (dut.modc.rd_data != '0) count++;
+    return count;
+  endfunction
+
+  // after the scrub no RAM word, valid bit, output register or slot register holds a value
+  task automatic check_secrets(input string name);
+    int guard = 0;
+    int acc_words = 0;
+    int registers;
+    while (dut.acc_scrub_busy && guard < 1000) begin
+      @(posedge clk);
+      guard++;
+    end
+    // set and cleared at falling edges, so exactly one rising edge sees the request
+    @(negedge clk);
+    peek_request = 1'b1;
+    @(negedge clk);
+    peek_request = 1'b0;
+    foreach (acc_nonzero[bank]) acc_words += acc_nonzero[bank];
+    registers = nonzero_registers();
+    if (dut.acc_scrub_busy) $display("TEST %s FAIL scrub still running", name);
+    else if ((acc_words == 0) && (registers == 0))
+      $display("TEST %s PASS scrub done %0d cycles after the check began", name, guard);
+    else
+      $display(
+          "TEST %s FAIL %0d accumulator words or valid bits and %0d registers hold data",
+          name,
+          acc_words,
+          registers
+      );
+    $fflush();
+  endtask
+
+  // ===========================================================================
+  // ABORT IN EVERY SLOT STATE
+  // ===========================================================================
+  task automatic abort_in_state(input logic [2:0] state, input string name, input int bits,
+                                input int dep_pct);
+    int words = (bits + WORD_BITS - 1) / WORD_BITS;
+    int attempt = 0;
+    bit reached = 1'b0;
+    int local_errors = 0;
+    size_words = words;
+    while (!reached && attempt < 4) begin
+      attempt++;
+      load_modulus(0, make_modulus(bits), words);
+      setup_registers(words, 1'b0);
+      abort_seen = '0;
+      abort_all_busy = 1'b0;
+      abort_fired = 1'b0;
+      abort_state = state;
+      abort_armed = 1'b1;
+      for (int index = 0; index < 40 && !abort_fired; index++) begin
+        issue_product(MUL_AB, 0, dep_pct);
+      end
+      while (!abort_fired && !idle) @(posedge clk);
+      abort_armed = 1'b0;
+      if (abort_fired) begin
+        @(posedge clk);
+        quiet_window = 1'b1;
+        repeat (60) @(posedge clk);
+        quiet_window = 1'b0;
+        reached = (state == ALL_BUSY) ? abort_all_busy : abort_seen[state];
+        if (!idle) begin
+          $display("ERROR unit busy after abort");
+          local_errors++;
+        end
+        if (quiet_violations != 0) begin
+          $display("ERROR %0d writes or events after abort", quiet_violations);
+          local_errors += quiet_violations;
+          quiet_violations = 0;
+        end
+      end else begin
+        wait_records();
+      end
+      foreach (records[index]) records[index].discarded = 1'b1;
+      records.delete();
+      for (int unsigned tag = 0; tag < TAGS; tag++) tag_owner[tag] = -1;
+      abort_fired = 1'b0;
+    end
+    if (!reached)
+      $display("TEST %s FAIL state never present at an abort in %0d tries", name, attempt);
+    else if (local_errors != 0) $display("TEST %s FAIL %0d errors", name, local_errors);
+    else $display("TEST %s PASS after %0d tries", name, attempt);
+    $fflush();
+    check_secrets($sformatf("%s-secrets", name));
+  endtask
+
+  // ===========================================================================
+  // ACCUMULATOR BYPASS
+  // ===========================================================================
+  int bypass_count = 0;
+  bit bypass_watch = 1'b0;
+
+  always @(posedge clk) if (bypass_watch && dut.acc_bypass) bypass_count++;
+
+  // consecutive beats of one iteration share window words, so the read follows the write at once
+  task automatic check_bypass(input string name, input int bits);
+    int words = (bits + WORD_BITS - 1) / WORD_BITS;
+    size_words = words;
+    load_modulus(0, make_modulus(bits), words);
+    setup_registers(words, 1'b0);
+    bypass_count = 0;
+    bypass_watch = 1'b1;
+    issue_product(MUL_AB, 0, 0);
+    wait_records();
+    bypass_watch = 1'b0;
+    if (bypass_count == 0) $display("TEST %s-taken FAIL the bypass was never taken", name);
+    else $display("TEST %s-taken PASS %0d bank reads bypassed", name, bypass_count);
+    check_records(name);
   endtask
 
   // ===========================================================================
@@ -771,7 +987,7 @@ module tb_mmul;
     end
   end
 
-  task automatic measure_chain(input int bits, input int count);
+  task automatic measure_chain(input int bits, input int count, input bit report = 1'b1);
     int words = (bits + WORD_BITS - 1) / WORD_BITS;
     int previous = -1;
     longint accept_cycle;
@@ -785,10 +1001,11 @@ module tb_mmul;
     accept_cycle = cycle;
     iteration_starts.delete();
     iteration_watch = 1'b1;
-    issue_product(MUL_AB, 0, 0, 7, 15, 2);
+    issue_product(MUL_AB, 0, 0, 7, (regs.count > 15) ? 15 : regs.count - 1, 2);
     wait_records();
     iteration_watch = 1'b0;
-    if (iteration_starts.size() == words) begin
+    if (!report) begin
+    end else if (iteration_starts.size() == words) begin
       longint loop = 0;
       for (int index = 1; index < words; index++) begin
         if (iteration_starts[index] - iteration_starts[index-1] > loop) begin
@@ -801,7 +1018,7 @@ module tb_mmul;
       $display("TEST mmul-figure-quotient-loop-%0d FAIL saw %0d iteration starts for %0d words",
                bits, iteration_starts.size(), words);
     end
-    if (bits == 256) begin
+    if (report && (bits == 256)) begin
       report_figure("mmul-figure-latency-256-alone",
                     real'(records[0].done_cycle - records[0].issue_cycle), 36.0,
                     "cycles accept to write-back");
@@ -817,7 +1034,8 @@ module tb_mmul;
     wait_records();
     chain_watch = 1'b0;
     check_records($sformatf("mmul-chain-%0d", bits));
-    if (chain_first.size() == count && chain_last.size() == count) begin
+    if (!report) begin
+    end else if (chain_first.size() == count && chain_last.size() == count) begin
       real period = real'(chain_first[count-1] - chain_first[1]) / real'(count - 2);
       real gap = 0.0;
       for (int index = 1; index < count; index++)
@@ -826,7 +1044,7 @@ module tb_mmul;
       if (bits == 256)
         report_figure("mmul-figure-latency-256-chain", period, 36.0,
                       "cycles per dependent product");
-      else
+      else if (bits == 1024)
         report_figure("mmul-figure-dependent-start-1024", gap, 6.0,
                       "cycles last beat to dependent beat");
     end else begin
@@ -889,13 +1107,35 @@ module tb_mmul;
     restart_after(1'b0, "mmul-after-abort", 521);
     restart_after(1'b1, "mmul-after-reset", 256);
     run_clear("mmul-clear");
+    check_secrets("mmul-secrets-after-clear");
+
+    check_bypass("mmul-acc-bypass", (WORD_BITS == 64) ? 512 : 256);
+
+    wr_stall_pct = 60;
+    abort_in_state(STATE_LOAD, "mmul-abort-load", 384, 40);
+    abort_in_state(STATE_RUN, "mmul-abort-run", 384, 40);
+    abort_in_state(STATE_FINISH, "mmul-abort-finish", 384, 40);
+    wr_stall_pct = 90;
+    abort_in_state(STATE_DONE, "mmul-abort-done", 384, 40);
+    abort_in_state(ALL_BUSY, "mmul-abort-all-busy", 256, 0);
+    wr_stall_pct = 0;
+    abort_in_state(STATE_HOLD, "mmul-abort-hold", 256, 90);
+    wr_stall_pct = 20;
+    run_batch("mmul-after-aborts", 384, 1'b0, 30, 40, 1'b0);
+    run_clear("mmul-clear-after-batch");
+    check_secrets("mmul-secrets-after-done");
 
     if (WORD_BITS == 64) begin
       measure_stream(256, 120, "mmul-figure-interval-256", 4.0, 1'b0);
       measure_stream(1024, 60, "mmul-figure-interval-1024", 64.0, 1'b1);
       measure_chain(256, 12);
       measure_chain(1024, 6);
+      measure_chain(2048, 4, 1'b0);
+    end else begin
+      measure_chain(256, 12, 1'b0);
+      measure_chain(1024, 4, 1'b0);
     end
+    $display("run length %0d cycles", cycle);
     $finish;
   end
 
