@@ -174,3 +174,99 @@ Second review
        reserved completions never exceed size - 1
      - ``test-qm`` full_ring and ``test-top`` rings (4-entry ring filled and
        drained over several passes)
+
+Multiplier rebuild
+------------------
+
+The plan of the rebuilt multiplier (``doc/multiplier.rst``) was reviewed the
+same way, with concrete cases worked through a lane-cycle model of the plan.
+Rows M1 to M3 are figures that miss by the plan's structure and are listed in
+the README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - A dependent 1,024-bit product starts 13 cycles after its producer's
+       last beat by plan, with a floor of 8, and two interleaved CRT chains
+       idle about 4 lane cycles per product
+     - high
+     - Known miss, stated in the plan with the RSA-2048 figure at risk.
+       Streamed rows, a short word-0 path and a fused preparation are the
+       route. Streaming is not built
+     - ``test-mmul`` ``mmul-figure-dependent-start-1024`` (fails)
+   * - M2
+     - The 256-bit chain is 37 cycles by the plan's own stage counts
+     - medium
+     - Budget corrected. 36 needs the fused preparation
+     - ``test-mmul`` ``mmul-figure-latency-256-chain``
+   * - M3
+     - A lone 256-bit product cannot reach 36 cycles with a 7-cycle loop
+     - medium
+     - Known miss with its structural best (about 38 fused), no RTL attempt
+     - ``test-mmul`` ``mmul-figure-latency-256-alone`` (fails)
+   * - M4
+     - Two bookings for one cycle overwrite each other and a product hangs
+     - high
+     - No booking table. A slot is a candidate from the cycle its digit or
+       m0 pass starts until it is picked
+     - ``test-mmul`` batches and the 256-bit stream
+   * - M5
+     - A booked slot ahead of a running iteration splits it and breaks the
+       resolve carries
+     - medium
+     - The next beat of the running iteration always goes first
+     - ``test-mmul`` all sizes
+   * - M6
+     - The clear leaves the modulus cache, n', slot words, window, bypass and
+       pipeline flops, and nothing is cleared at done
+     - high
+     - Every such flop is in the one-cycle clear. Every program ends with
+       ``MUL_CLEAR``
+     - ``test-mmul`` ``mmul-secrets-*`` and ``mmul-abort-*-secrets``
+   * - M7
+     - Scrub reads take a port and give a job timing from the job before
+     - medium
+     - The scrub reads and writes only in cycles without a functional access
+     - ``test-seq`` sign_constant_cycles
+   * - M8
+     - A copy and a load or stream-in write one store in the same cycle
+     - medium
+     - One writer per store per cycle. A copy waits for a load
+     - ``test-mmul`` batches with forwarding and read stalls
+   * - M9
+     - The split quotient stage B is not shown to close
+     - medium
+     - The quotient path is synthesized alone first. The split is not built
+       yet
+     - ``make synth-mmul`` (``msl_mmul_quot``)
+   * - M10
+     - The first beat writing an accumulator row meets the next beat's read
+       while the valid bit is clear
+     - low
+     - The bypass wins over the valid mask, and the clear wins over a set
+     - ``test-mmul`` ``mmul-acc-bypass``
+   * - M11
+     - Registered write enables fire in the abort cycle
+     - low
+     - Port writes and events are gated with abort. An internal row written
+       then stays invalid and is scrubbed
+     - ``test-mmul`` ``mmul-abort-*``
+   * - M12
+     - A consumer accepted in the cycle its producer goes free copies
+       invalid rows
+     - low
+     - None needed. The consumer is counted at that edge and the producer
+       goes to HOLD
+     - ``test-mmul`` batches, ``mmul-abort-hold``
+   * - M13
+     - Sizes that are not a multiple of four words waste lane beats
+     - low
+     - Stated limit (P-384 12 beats against 9, P-521 27 against 20.25)
+     - None

@@ -174,8 +174,12 @@ The quotient loop stays at seven cycles (L to L+7), because the old operand
 register stage of the quotient path is now spent on t0 and the digit
 products, and the a·c product is formed ahead. The third stage that missed
 2.5 ns by 1,375 ps (a 30-term reduction and a 64-bit add in one cycle) is
-split into stages B and C. Stage A is the slowest left: three full-adder
-levels and a 16 by 16 multiply, about 1.9 ns at the slow corner.
+split into stages B and C. Stage B reduces 21 terms (ten digit products of
+each of the two t0 words and the a·c word), seven full-adder levels, and
+stage A has about 0.5 ns left for two of them if B does not close. The
+quotient path is synthesized on its own (``make synth-mmul``) before the rest
+of the pipeline is timed, because the loop leaves no room for a fourth
+stage.
 
 The accumulator read for beat k + 1 is taken at the same edge as the write
 of beat k. Consecutive beats of one iteration overlap in two window words
@@ -191,18 +195,19 @@ Slot schedule
 A slot goes FREE, LOAD, RUN, FINISH, DONE and back to FREE, with HOLD while
 another slot still copies its result. The pick takes, in order:
 
-- the slot booked for this cycle;
 - the next beat of the iteration under way, so that an iteration's beats
   stay consecutive (the resolve pipe keeps carries between them);
-- a ready slot, round robin, the slots in their second half of iterations
-  before the others.
+- a candidate slot, the one furthest in its iterations first, ties round
+  robin.
 
-A booking is made when a beat that triggers a quotient is picked: its slot is
-due seven cycles later, exactly when the digit leaves stage C. The first
-iteration is booked when its m0 pass starts. Bookings come from at most one
-beat per cycle at a fixed offset, so two never fall on one cycle. A booked
-slot that finds an iteration still under way waits, and its digit is taken
-from the slot register instead of stage C.
+A slot becomes a candidate (its pending bit is set) in the cycle its quotient
+digit starts in the quotient path or its m0 pass starts, and stays one until
+its beat 0 is picked. There is no table of booked cycles, so two products due
+in one cycle simply compete and the loser is picked later. A beat picked in
+the first cycle meets the digit at the select stage as it leaves the quotient
+path (or the preparation), and a later one takes it from the slot's m
+register. A slot in LOAD is a candidate only once its last operand row is in
+the store, or is written at the pick edge.
 
 Preparation of a product (c = b0·n', then m0 = a0·c) runs on its own low
 multiplier of four stages as soon as b0 and a0 are in, from the load data or
@@ -220,27 +225,49 @@ preparation. A later consumer, or one that arrives after the first row has
 left, copies the rows from the result store at a lower priority than the
 drain. The producer keeps its slot in HOLD until every copy is done.
 
-Two products can meet on one store: a load arriving for product X and a row
-streaming into product Y. The stream-in write lands at a fixed cycle that is
-known at resolve stage r1, four cycles ahead, so the loader does not request
-a row whose data would arrive in that cycle and asks again a cycle later.
+Every store has one writer per cycle. Two products can meet on one store: a
+load arriving for product X, a row streaming into product Y and a copy into
+product Z. The stream-in write lands at a fixed cycle that is known at resolve
+stage r1, four cycles ahead, so the loader does not request a row whose data
+would arrive in that cycle and asks again a cycle later. A copy waits a cycle
+for a load or a stream-in, because neither of those can wait.
+
+A consumer accepted in the cycle its producer's drain ends is counted at the
+same edge, so the producer goes to HOLD rather than FREE and its rows stay
+valid for the copy.
 
 Abort and the clear of secrets
 ------------------------------
 
-Abort, ``MUL_CLEAR``, function reset and reset clear in one cycle: slot
-states, bookings, the pick, address and select registers, the quotient and
-resolve pipes, the drain and the valid bits. A RAM read in flight returns
+Abort, ``MUL_CLEAR``, function reset and reset clear in one cycle every flop
+that can hold a job's value or control: slot states and pending bits, the
+pick, address and select registers, the modulus cache and both n' words, the
+per-slot c, m, a and b0 words, the preparation, a·c and quotient multipliers,
+the lane pipelines, the accumulator window and bypass registers, the resolve
+pipe, the drain and forwarding data, and every valid bit. The clear wins over
+a write or a valid bit set at the same edge. A RAM read in flight returns
 data into a select register that is already cleared and does not load it.
-A product's accumulator rows are invalidated at its last write, its operand
-and result rows when the slot goes free. The unit is idle again in the cycle
-after the clear, as now, so the engine's done comes at the same cycle count.
+Port writes, wb, rel and forwarding valid are gated with abort in the abort
+cycle itself. The unit is idle again in the cycle after the clear, as now,
+so the engine's done comes at the same cycle count.
+
+A job's done needs no separate clear, because every program ends with the
+sequencer's ``MUL_CLEAR`` in its scrub step, whose cost is already part of
+the fixed cycle count. Within a job, a slot's rows are invalidated when it is
+allocated again.
 
 The valid bits make the old rows unreadable at once. A background pass then
 writes zeros into every row whose bit is clear, one row per RAM per cycle,
-and reads each row back so that the macro's output register holds zeros as
-well. It gives way to every functional write, never holds idle low, and
-finishes within 64 cycles of an idle unit.
+and reads one row back so that the macro's output register holds zeros as
+well. It writes only in cycles without a functional write and reads only in
+cycles without a functional read, so it never delays a job and a job's
+timing cannot depend on the one before. It never holds idle low and
+finishes within 64 cycles of an idle unit (116 at 16-bit words and two
+lanes).
+
+At the accumulator, the bypass register wins over the valid mask: the first
+beat that writes a row and the next beat that reads it meet at one edge
+while the row's bit is still clear.
 
 Budgets
 -------
@@ -264,29 +291,62 @@ Budgets
    * - Idle lane cycles between 1,024-bit products
      - at most 1
      - 0
-     - three products in flight
+     - independent products, two or more in flight. Two interleaved
+       dependent chains (RSA CRT) idle about 4 per product
    * - Quotient loop
      - at most 7
      - 7
      - lanes 3, accumulate 1, quotient 3
    * - 256-bit chain, issue to dependent issue
      - at most 36
-     - 36
-     - word 0 streamed to preparation
+     - 37
+     - three loops 21, word 0 resolved 8, preparation 8 (36 with the fused
+       preparation, no margin)
    * - Lone 256-bit product, accept to write-back
      - at most 36
      - 41
      - loads 3, preparation 8, three loops 21, lanes and accumulate 4,
-       resolve 4, write 1
+       resolve 4, write 1 (about 38 at best with the preparation fused and
+       overlapped with the loads)
    * - Dependent 1,024-bit start after the producer's last beat
      - at most 6
      - 13
      - word 0 resolved 8 cycles after the producer's last-iteration beat 0,
-       then preparation 8
+       then preparation 8. The consumer's beat 3 cannot read b12..b15 before
+       they are written, so 8 is a floor even with no preparation
+   * - P-384 and P-521 products, lane beats
+     - 2s²/8
+     - 12 and 27
+     - ceil(s/4) beats per iteration, against 9 and 20.25
 
-Two figures miss by plan. The lone product pays for two dependent word
-products before its first beat and for three quotient loops, so 36 needs a
-loop of five cycles or a preparation that overlaps the loads. The dependent
-1,024-bit start waits for word 0 of the result and then for c and m0. A
-fused preparation (a0·b0·n' as one reduction from carry-save a0·b0) saves
-one cycle in each.
+Three figures miss by plan, and they are listed as known misses before any
+RTL attempt. The lone product pays for two dependent word products before its
+first beat and for three quotient loops, so 36 would need a loop of five
+cycles, which the stage table does not allow. The 256-bit chain needs the
+fused preparation (a0·b0·n' as one reduction from carry-save a0·b0) to reach
+36. The dependent 1,024-bit start waits for word 0 of the result and then for
+c and m0. A short path for word 0 (the low 66 bits and the guard step only),
+a bypass of streamed half rows into the select stage and the fused
+preparation bring it to about 9, still above 6. At 13, two interleaved
+RSA-2048 CRT chains take about 198,100 cycles against 200,000.
+
+Status of the RTL
+-----------------
+
+The RTL follows this note in part. Built and tested (``test-mmul``,
+``test-mmul-w16``):
+
+- the wrapper tiling and its flop model;
+- the accumulator in RAM banks with valid bits, the same-edge bypass and its
+  cover point, and the scrub;
+- the B store in RAM with valid bits and the scrub, read through the pick,
+  address and select stages, with pending bits in place of bookings;
+- the one-cycle clear of every flop listed above;
+- the parameters ``SMALL_SLOTS``, ``LARGE_SLOTS``, ``SMALL_WORDS`` and
+  ``MAX_WORDS``.
+
+Not built yet: the A store and the result store (A and result rows are still
+one flop array, about 27 kbit per engine), streaming into a dependent
+product (finished rows are still copied), the three-stage quotient path with
+a·c formed ahead, the fused preparation, and the split of ``msl_mmul.sv``
+below 600 lines.

@@ -3,13 +3,14 @@
 MMUL_SYN_BUILD := $(BUILD)/mmul/syn
 ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 MMUL_SYN_LIBS := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_211120
-MMUL_SYN_PARTS := msl_mmul_lane msl_mmul_quot msl_mmul_low msl_mmul_acc msl_mmul_resolve
+MMUL_SYN_PARTS := msl_mmul_lane msl_mmul_quot msl_mmul_low msl_mmul_acc msl_mmul_resolve msl_mmul_rows
 
 .PHONY: synth-mmul synth-mmul-full synth-mmul-libs
 synth-mmul-libs:
 	@mkdir -p $(MMUL_SYN_BUILD)/lib
 	@for lib in $(MMUL_SYN_LIBS); do gunzip -c $(ASAP7_LIB_DIR)/asap7sc7p5t_$$lib.lib.gz > $(MMUL_SYN_BUILD)/lib/$$lib.lib; done
 	@cp $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib $(MMUL_SYN_BUILD)/lib/SEQ_RVT_SS_nldm_220123.lib
+	@cp $(ASAP7_LIB_DIR)/fakeregfile_128x64.lib $(MMUL_SYN_BUILD)/lib/MACRO_fakeregfile_128x64.lib
 
 synth-mmul: synth-mmul-libs
 	@for top in $(MMUL_SYN_PARTS); do \

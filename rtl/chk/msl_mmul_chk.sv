@@ -47,7 +47,7 @@ module msl_mmul_chk #(
     input logic                                                      res_done,
     input logic              [      SLOT_ID_BITS-1:0]                res_done_slot,
     input logic                                                      acc_bypass,
-    input logic                                                      acc_scrub_busy
+    input logic                                                      scrub_busy
 );
 
   import msl_pkg::*;
@@ -177,8 +177,8 @@ module msl_mmul_chk #(
   accumulator_bypass_taken :
   cover property (@(posedge clk) disable iff (!rst_n) acc_bypass);
 
-  accumulator_scrub_finished :
-  cover property (@(posedge clk) disable iff (!rst_n) $fell(acc_scrub_busy));
+  scrub_finished :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(scrub_busy));
 
   result_below_twice_modulus :
   assert property (@(posedge clk) disable iff (!rst_n || abort) check_q |-> below_twice);
@@ -230,5 +230,5 @@ bind msl_mmul msl_mmul_chk #(
     .res_done(res_done),
     .res_done_slot(res_done_slot),
     .acc_bypass(acc_bypass),
-    .acc_scrub_busy(acc_scrub_busy)
+    .scrub_busy(scrub_busy)
 );

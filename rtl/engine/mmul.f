@@ -6,4 +6,5 @@ rtl/engine/msl_mmul_acc.sv
 rtl/engine/msl_mmul_resolve.sv
 rtl/engine/msl_mmul_load.sv
 rtl/engine/msl_mmul_drain.sv
+rtl/engine/msl_mmul_rows.sv
 rtl/engine/msl_mmul.sv

@@ -103,6 +103,10 @@ module msl_mmul #(
     return op_row_t'(SMALL_SLOTS * OP_ROWS_SMALL + (int'(slot) - SMALL_SLOTS) * OP_ROWS_LARGE);
   endfunction
 
+  function automatic op_row_t op_span(input slot_t slot);
+    return op_row_t'((slot < slot_t'(SMALL_SLOTS)) ? OP_ROWS_SMALL : OP_ROWS_LARGE);
+  endfunction
+
   function automatic acc_row_t acc_base(input slot_t slot);
     if (slot < slot_t'(SMALL_SLOTS)) return acc_row_t'(slot * ACC_ROWS_SMALL);
     return acc_row_t'(SMALL_SLOTS * ACC_ROWS_SMALL + (int'(slot) - SMALL_SLOTS) * ACC_ROWS_LARGE);
@@ -142,14 +146,13 @@ module msl_mmul #(
   word_t             slot_c         [     SLOTS];
   word_t             slot_m         [     SLOTS];
   word_t             slot_a         [     SLOTS];
-  logic              slot_ready     [     SLOTS];
+  logic              slot_pending   [     SLOTS];  // digit or m0 on its way, beat not picked
   bank_t             slot_bank      [     SLOTS];
   acc_row_t          slot_row       [     SLOTS];
   logic              slot_drain     [     SLOTS];
   logic        [3:0] slot_copies    [     SLOTS];
 
   row_t              op_a_q         [   OP_ROWS];
-  row_t              op_b_q         [   OP_ROWS];
   row_t              cache_q        [CACHE_ROWS];
   word_t             n_prime_q      [         2];
 
@@ -312,6 +315,8 @@ module msl_mmul #(
   row_t        copy_data;
   logic        copy_last;
   logic        copy_guard_row;
+  logic        copy_stall;
+  logic        copy_write;
 
   always_comb begin
     copy_pick = 1'b0;
@@ -341,6 +346,8 @@ module msl_mmul #(
     copy_data = op_a_q[op_base(copy_src_q)+op_row_t'(copy_row_q)];
     copy_last = (copy_row_q == slot_rows[copy_dst_q] - 4'd1);
     copy_guard_row = (copy_row_q == slot_cmd[copy_dst_q].words[6:3]);
+    copy_stall = arrive_b && copy_to_b_q;
+    copy_write = copy_active_q && !copy_stall;
   end
 
   always_ff @(posedge clk) begin
@@ -351,8 +358,10 @@ module msl_mmul #(
       copy_to_b_q   <= 1'b0;
       copy_row_q    <= '0;
     end else if (copy_active_q) begin
-      copy_row_q <= copy_row_q + 4'd1;
-      if (copy_last) copy_active_q <= 1'b0;
+      if (!copy_stall) begin
+        copy_row_q <= copy_row_q + 4'd1;
+        if (copy_last) copy_active_q <= 1'b0;
+      end
     end else if (copy_pick) begin
       copy_active_q <= 1'b1;
       copy_dst_q    <= copy_pick_dst;
@@ -540,121 +549,189 @@ module msl_mmul #(
   // ===========================================================================
   // BEAT ISSUE
   // ===========================================================================
-  logic           issue_busy_q;
-  slot_t          issue_slot_q;
-  logic     [6:0] issue_beat_q;
-  word_t          issue_a_q;
-  word_t          issue_m_q;
-  bank_t          issue_bank_q;
-  acc_row_t       issue_row_q;
-  slot_t          rr_q;
+  // A beat is chosen two cycles before the lanes (pick), its B row address goes to the RAM in
+  // the next cycle (address) and the row is selected into the lane registers after that
+  // (select). A slot becomes a candidate in the cycle its quotient digit or m0 pass starts, so
+  // the digit leaves its multiplier exactly when a beat picked at once reaches the select stage.
+  typedef struct packed {
+    logic       valid;
+    slot_t      slot;
+    logic [6:0] beat;
+    logic [6:0] iter;
+    logic       last;
+    logic       last_iter;
+    bank_t      bank;
+    acc_row_t   row;
+  } stage_t;
 
+  stage_t         address_q;
+  stage_t         select_q;
+  stage_t         pick_stage;
+  slot_t          rr_q;
+  logic           candidate     [SLOTS];
   logic           pick_valid;
   slot_t          pick_slot;
+  logic           continue_beat;
+  acc_row_t       pick_rows;
+  bank_t          frame_bank;
+  acc_row_t       frame_row;
+
+  // A row written at the pick edge is in the RAM before the address stage reads it.
+  logic     [1:0] rows_in       [SLOTS];
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      logic last_copy;
+      last_copy = copy_write && copy_last && (copy_dst_q == slot_t'(slot));
+      rows_in[slot][0] = slot_a_done[slot] || (last_copy && !copy_to_b_q)
+          || (arrive_a && (arrive_slot == slot_t'(slot)) && (slot_a_rows[slot] + 4'd1 == slot_rows[slot]));
+      rows_in[slot][1] = slot_b_done[slot] || (last_copy && copy_to_b_q)
+          || (arrive_b && (arrive_slot == slot_t'(slot)) && (slot_b_rows[slot] + 4'd1 == slot_rows[slot]));
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      logic due;
+      due = slot_pending[slot] || (quot_trigger && (quot_slot == slot_t'(slot)))
+          || (prep_pick && !prep_modulus && (prep_slot == slot_t'(slot)));
+      candidate[slot] = due && ((slot_state[slot] == SLOT_RUN)
+          || ((slot_state[slot] == SLOT_LOAD) && rows_in[slot][0] && rows_in[slot][1]));
+    end
+
+    // the product furthest along goes first, so slots free up sooner; ties go round robin
+    pick_valid = 1'b0;
+    pick_slot  = '0;
+    for (int step = 1; step <= SLOTS; step++) begin
+      int index;
+      index = int'(rr_q) + step;
+      if (index >= SLOTS) index = index - SLOTS;
+      if (candidate[index] && (!pick_valid || (slot_iter[index] > slot_iter[pick_slot]))) begin
+        pick_valid = 1'b1;
+        pick_slot  = slot_t'(index);
+      end
+    end
+
+    // the beats of one iteration go out back to back
+    continue_beat = address_q.valid && !address_q.last;
+    pick_stage = '0;
+    if (continue_beat) begin
+      pick_stage.valid = 1'b1;
+      pick_stage.slot = address_q.slot;
+      pick_stage.beat = address_q.beat + 7'd1;
+      pick_stage.iter = address_q.iter;
+      pick_stage.last_iter = address_q.last_iter;
+      pick_rows = acc_span(address_q.slot);
+      pick_stage.row = address_q.row;
+      if (int'(address_q.bank) + HALF >= WINDOW) begin
+        pick_stage.bank = bank_t'(int'(address_q.bank) + HALF - WINDOW);
+        pick_stage.row  = address_q.row + acc_row_t'(1);
+        if (pick_stage.row >= pick_rows) pick_stage.row = '0;
+      end else begin
+        pick_stage.bank = bank_t'(int'(address_q.bank) + HALF);
+      end
+    end else begin
+      pick_stage.valid = pick_valid;
+      pick_stage.slot = pick_slot;
+      pick_stage.beat = '0;
+      pick_stage.iter = slot_iter[pick_slot];
+      pick_stage.last_iter = (slot_iter[pick_slot] == slot_cmd[pick_slot].words - 7'd1);
+      pick_stage.bank = slot_bank[pick_slot];
+      pick_stage.row = slot_row[pick_slot];
+      pick_rows = acc_span(pick_slot);
+    end
+    pick_stage.last = (pick_stage.beat == slot_beats[pick_stage.slot] - 7'd1);
+
+    // window base of the following iteration
+    frame_bank = slot_bank[pick_stage.slot] + bank_t'(1);
+    frame_row = slot_row[pick_stage.slot];
+    if (frame_bank >= bank_t'(WINDOW)) begin
+      frame_bank = '0;
+      frame_row  = frame_row + acc_row_t'(1);
+      if (frame_row >= pick_rows) frame_row = '0;
+    end
+  end
+
+  // ADDRESS
+  logic    [6:0] address_offset;
+  logic    [5:0] address_cache_offset;
+  op_row_t       b_read_row;
+  row_t          b_read_data;
+  row_t          select_n_row_q;
+  logic    [2:0] select_cache_offset_q;
+
+  always_comb begin
+    address_offset = address_q.beat << HALF_SHIFT;
+    address_cache_offset = address_offset[5:0] + {slot_mod[address_q.slot], 5'd0};
+    if (slot_cmd[address_q.slot].words > words_t'(32)) address_cache_offset = address_offset[5:0];
+    b_read_row = op_base(address_q.slot) + op_row_t'(address_offset[6:3]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_all) begin
+      address_q             <= '0;
+      select_q              <= '0;
+      select_n_row_q        <= '0;
+      select_cache_offset_q <= '0;
+      rr_q                  <= '0;
+    end else begin
+      address_q <= pick_stage;
+      select_q  <= address_q;
+      if (address_q.valid) begin
+        select_n_row_q        <= cache_q[address_cache_offset[5:3]];
+        select_cache_offset_q <= address_cache_offset[2:0];
+      end
+      if (!continue_beat && pick_valid) rr_q <= pick_slot;
+    end
+  end
+
+  // SELECT
   logic           issue_valid;
   slot_t          issue_slot;
   logic     [6:0] issue_beat;
   word_t          issue_a;
   word_t          issue_m;
-  bank_t          issue_bank;
-  acc_row_t       issue_row;
+  word_t          issue_a_q;
+  word_t          issue_m_q;
   logic           issue_bypass;
   logic           issue_first_bypass;
   beat_t          issue_info;
-  row_t           issue_b_row;
-  row_t           issue_n_row;
   logic     [6:0] issue_offset;
-  logic     [5:0] cache_offset;
-  logic           issue_last;
-  logic           issue_last_iter;
   acc_row_t       issue_rows;
-  acc_row_t       issue_row_rel;
-  acc_row_t       issue_row_next_rel;
-  bank_t          next_bank;
-  acc_row_t       next_row;
-  bank_t          frame_bank;
-  acc_row_t       frame_row;
 
   always_comb begin
-    pick_valid = 1'b0;
-    pick_slot  = '0;
-    // the product furthest along goes first, so slots free up sooner; ties go round robin
-    for (int step = 1; step <= SLOTS; step++) begin
-      int candidate;
-      candidate = int'(rr_q) + step;
-      if (candidate >= SLOTS) candidate = candidate - SLOTS;
-      // a slot may also start in the cycle its first quotient digit leaves either multiplier
-      if (((slot_state[candidate] == SLOT_RUN)
-           && (slot_ready[candidate] || (quot_digit && (quot_done_slot == slot_t'(candidate)))))
-          || ((slot_state[candidate] == SLOT_LOAD) && slot_a_done[candidate] && slot_b_done[candidate]
-              && prep_first && (prep_done_slot == slot_t'(candidate)))) begin
-        if (!pick_valid || (slot_iter[candidate] > slot_iter[pick_slot])) begin
-          pick_valid = 1'b1;
-          pick_slot  = slot_t'(candidate);
-        end
-      end
-    end
-
-    issue_valid = issue_busy_q || pick_valid;
-    issue_slot = issue_busy_q ? issue_slot_q : pick_slot;
-    issue_beat = issue_busy_q ? issue_beat_q : '0;
-    issue_bypass = !issue_busy_q && quot_digit && (quot_done_slot == pick_slot);
-    issue_first_bypass = !issue_busy_q && prep_first && (prep_done_slot == pick_slot);
-    issue_a = issue_busy_q ? issue_a_q
+    issue_valid = select_q.valid;
+    issue_slot = select_q.slot;
+    issue_beat = select_q.beat;
+    issue_bypass = quot_digit && (quot_done_slot == issue_slot);
+    issue_first_bypass = prep_first && (prep_done_slot == issue_slot);
+    issue_a = (issue_beat != '0) ? issue_a_q
             : issue_bypass ? quot_tag_q[1].a_word
             : issue_first_bypass ? prep_tag_q[1].a_word
-            : slot_a[pick_slot];
-    issue_m = issue_busy_q ? issue_m_q
+            : slot_a[issue_slot];
+    issue_m = (issue_beat != '0) ? issue_m_q
             : issue_bypass ? quotient
             : issue_first_bypass ? prep_product
-            : slot_m[pick_slot];
-    issue_bank = issue_busy_q ? issue_bank_q : slot_bank[pick_slot];
-    issue_row = issue_busy_q ? issue_row_q : slot_row[pick_slot];
+            : slot_m[issue_slot];
     issue_rows = acc_span(issue_slot);
-    issue_last = (issue_beat == slot_beats[issue_slot] - 7'd1);
-    issue_last_iter = (slot_iter[issue_slot] == slot_cmd[issue_slot].words - 7'd1);
-
-    // window position of the next beat, and the frame base of the next iteration
-    next_row = issue_row;
-    if (int'(issue_bank) + HALF >= WINDOW) begin
-      next_bank = bank_t'(int'(issue_bank) + HALF - WINDOW);
-      next_row  = next_row + acc_row_t'(1);
-      if (next_row >= issue_rows) next_row = '0;
-    end else begin
-      next_bank = bank_t'(int'(issue_bank) + HALF);
-    end
-    frame_bank = slot_bank[issue_slot] + bank_t'(1);
-    frame_row  = slot_row[issue_slot];
-    if (frame_bank >= bank_t'(WINDOW)) begin
-      frame_bank = '0;
-      frame_row  = frame_row + acc_row_t'(1);
-      if (frame_row >= issue_rows) frame_row = '0;
-    end
-    issue_row_rel = issue_row;
-    issue_row_next_rel = (issue_row + acc_row_t'(1) >= issue_rows) ? '0 : issue_row + acc_row_t'(1);
-
-    // operand words of this beat
     issue_offset = issue_beat << HALF_SHIFT;
-    cache_offset = issue_offset[5:0] + {slot_mod[issue_slot], 5'd0};
-    if (slot_cmd[issue_slot].words > words_t'(32)) cache_offset = issue_offset[5:0];
-    issue_b_row = op_b_q[op_base(issue_slot)+op_row_t'(issue_offset[6:3])];
-    issue_n_row = cache_q[cache_offset[5:3]];
 
     issue_info = '0;
     issue_info.valid = issue_valid;
     issue_info.slot = issue_slot;
     issue_info.beat = issue_beat;
     issue_info.first = (issue_beat == '0);
-    issue_info.last = issue_last;
-    issue_info.last_iter = issue_last_iter;
-    issue_info.quot_trigger = !issue_last_iter
+    issue_info.last = select_q.last;
+    issue_info.last_iter = select_q.last_iter;
+    issue_info.quot_trigger = !select_q.last_iter
         && (issue_beat == (((HALF == 1) && (slot_beats[issue_slot] > 7'd1)) ? 7'd1 : 7'd0));
     issue_info.quot_word = ((HALF == 1) && (slot_beats[issue_slot] > 7'd1)) ? 1'b0 : 1'b1;
-    issue_info.iter = slot_iter[issue_slot];
+    issue_info.iter = select_q.iter;
     issue_info.words = slot_cmd[issue_slot].words;
-    issue_info.bank = issue_bank;
-    issue_info.row = acc_base(issue_slot) + issue_row_rel;
-    issue_info.row_next = acc_base(issue_slot) + issue_row_next_rel;
+    issue_info.bank = select_q.bank;
+    issue_info.row = acc_base(issue_slot) + select_q.row;
+    issue_info.row_next = acc_base(issue_slot) +
+        ((select_q.row + acc_row_t'(1) >= issue_rows) ? '0 : select_q.row + acc_row_t'(1));
     issue_info.guard_word = (BANK_BITS + 1)'(slot_cmd[issue_slot].words - issue_offset + 7'd1);
     issue_info.a_word = issue_a;
     issue_info.b_guard = slot_b_guard[issue_slot];
@@ -663,30 +740,19 @@ module msl_mmul #(
     for (int unsigned lane = 0; lane < HALF; lane++) begin
       logic in_value;
       in_value = (issue_offset + 7'(lane)) < slot_cmd[issue_slot].words;
-      issue_info.b_words[lane] = in_value ? word_of(issue_b_row, issue_offset[2:0] + 3'(lane)) : '0;
-      issue_info.n_words[lane] = in_value ? word_of(issue_n_row, cache_offset[2:0] + 3'(lane)) : '0;
+      issue_info.b_words[lane] = in_value ? word_of(b_read_data, issue_offset[2:0] + 3'(lane)) : '0;
+      issue_info.n_words[lane] = in_value ?
+          word_of(select_n_row_q, select_cache_offset_q + 3'(lane)) : '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear_all) begin
-      issue_busy_q <= 1'b0;
-      issue_slot_q <= '0;
-      issue_beat_q <= '0;
-      issue_a_q    <= '0;
-      issue_m_q    <= '0;
-      issue_bank_q <= '0;
-      issue_row_q  <= '0;
-      rr_q         <= '0;
+      issue_a_q <= '0;
+      issue_m_q <= '0;
     end else if (issue_valid) begin
-      issue_busy_q <= !issue_last;
-      issue_slot_q <= issue_slot;
-      issue_beat_q <= issue_beat + 7'd1;
-      issue_a_q    <= issue_a;
-      issue_m_q    <= issue_m;
-      issue_bank_q <= next_bank;
-      issue_row_q  <= next_row;
-      if (!issue_busy_q) rr_q <= pick_slot;
+      issue_a_q <= issue_a;
+      issue_m_q <= issue_m;
     end
   end
 
@@ -945,15 +1011,11 @@ module msl_mmul #(
     if (!rst_n || clear_all) begin
       for (int unsigned row = 0; row < OP_ROWS; row++) begin
         op_a_q[row] <= '0;
-        op_b_q[row] <= '0;
       end
     end else begin
       if (arrive_a) op_a_q[op_base(arrive_slot)+op_row_t'(arrive_row)] <= arrive_data;
-      if (arrive_b) op_b_q[op_base(arrive_slot)+op_row_t'(arrive_row)] <= arrive_data;
       if (copy_active_q && !copy_to_b_q)
         op_a_q[op_base(copy_dst_q)+op_row_t'(copy_row_q)] <= copy_data;
-      if (copy_active_q && copy_to_b_q)
-        op_b_q[op_base(copy_dst_q)+op_row_t'(copy_row_q)] <= copy_data;
       for (int unsigned half = 0; half < 2; half++) begin
         if (res_row_valid[half]) begin
           op_a_q[op_base(res_row_slot)+op_row_t'(res_row_index[half])] <= res_row_data[half];
@@ -961,6 +1023,42 @@ module msl_mmul #(
       end
     end
   end
+
+  // B rows are written by loads and copies, and read two cycles ahead of the lanes. A copy that
+  // meets a loaded row waits a cycle, because the loaded row cannot.
+  logic    b_write;
+  op_row_t b_write_row;
+  row_t    b_write_data;
+  logic    b_scrub_busy;
+
+  always_comb begin
+    b_write = arrive_b || (copy_active_q && copy_to_b_q);
+    b_write_row = arrive_b ? op_base(arrive_slot) + op_row_t'(arrive_row) :
+        op_base(copy_dst_q) + op_row_t'(copy_row_q);
+    b_write_data = arrive_b ? arrive_data : copy_data;
+  end
+
+  msl_mmul_rows #(
+      .ROWS (OP_ROWS),
+      .WIDTH(ROW * WORD_BITS)
+  ) u_b_rows (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (clear_all),
+      .invalidate      (accept_product),
+      .invalidate_first(op_base(alloc_slot)),
+      .invalidate_rows (op_span(alloc_slot)),
+      .rd_en           (address_q.valid),
+      .rd_addr         (b_read_row),
+      .rd_data         (b_read_data),
+      .wr_en           (b_write),
+      .wr_addr         (b_write_row),
+      .wr_data         (b_write_data),
+      .scrub_busy      (b_scrub_busy)
+  );
+
+  logic scrub_busy;
+  assign scrub_busy = acc_scrub_busy || b_scrub_busy;
 
   // ===========================================================================
   // SLOT CONTROL
@@ -991,7 +1089,7 @@ module msl_mmul #(
         slot_c[slot]       <= '0;
         slot_m[slot]       <= '0;
         slot_a[slot]       <= '0;
-        slot_ready[slot]   <= 1'b0;
+        slot_pending[slot] <= 1'b0;
         slot_bank[slot]    <= '0;
         slot_row[slot]     <= '0;
         slot_drain[slot]   <= 1'b0;
@@ -1021,7 +1119,7 @@ module msl_mmul #(
           slot_a0_ok[slot] <= 1'b0;
           slot_b0_ok[slot] <= 1'b0;
           slot_b_rows[slot] <= '0;
-          slot_ready[slot]  <= 1'b0;
+          slot_pending[slot] <= 1'b0;
           slot_bank[slot]   <= '0;
           slot_row[slot]    <= '0;
           slot_drain[slot]  <= 1'b0;
@@ -1030,7 +1128,7 @@ module msl_mmul #(
         // forwarding references
         if (accept_product && match_a && (match_a_slot == slot_t'(slot))) copies = copies + 4'd1;
         if (accept_product && match_b && (match_b_slot == slot_t'(slot))) copies = copies + 4'd1;
-        if (copy_active_q && copy_last && (copy_src_q == slot_t'(slot))) copies = copies - 4'd1;
+        if (copy_write && copy_last && (copy_src_q == slot_t'(slot))) copies = copies - 4'd1;
         slot_copies[slot] <= copies;
 
         // operand rows from the RAM
@@ -1051,7 +1149,7 @@ module msl_mmul #(
         end
 
         // operand rows from a producer
-        if (copy_active_q && (copy_dst_q == slot_t'(slot))) begin
+        if (copy_write && (copy_dst_q == slot_t'(slot))) begin
           if (copy_to_b_q) begin
             if (copy_row_q == '0) begin
               slot_b0[slot]    <= copy_data[0];
@@ -1084,29 +1182,31 @@ module msl_mmul #(
             slot_c[slot]    <= prep_product;
             slot_prep[slot] <= PREP_M_REQ;
           end else begin
-            slot_m[slot]     <= prep_product;
-            slot_a[slot]     <= prep_tag_q[1].a_word;
-            slot_ready[slot] <= 1'b1;
-            slot_prep[slot]  <= PREP_DONE;
+            slot_m[slot]    <= prep_product;
+            slot_a[slot]    <= prep_tag_q[1].a_word;
+            slot_prep[slot] <= PREP_DONE;
           end
         end
 
         // quotient digits of the following iterations
         if (quot_done && (quot_done_slot == slot_t'(slot))) begin
-          slot_m[slot]     <= quotient;
-          slot_a[slot]     <= quot_tag_q[1].a_word;
-          slot_ready[slot] <= 1'b1;
+          slot_m[slot] <= quotient;
+          slot_a[slot] <= quot_tag_q[1].a_word;
+        end
+        if ((quot_trigger && (quot_slot == slot_t'(slot)))
+            || (prep_pick && !prep_modulus && (prep_slot == slot_t'(slot)))) begin
+          slot_pending[slot] <= 1'b1;
         end
 
         // iteration issue
-        if (issue_valid && (issue_slot == slot_t'(slot))) begin
-          if (issue_beat == '0) slot_ready[slot] <= 1'b0;
+        if (pick_stage.valid && (pick_stage.slot == slot_t'(slot))) begin
+          if (pick_stage.beat == '0) slot_pending[slot] <= 1'b0;
           if (slot_state[slot] == SLOT_LOAD) slot_state[slot] <= SLOT_RUN;
-          if (issue_last) begin
+          if (pick_stage.last) begin
             slot_iter[slot] <= slot_iter[slot] + 7'd1;
             slot_bank[slot] <= frame_bank;
             slot_row[slot]  <= frame_row;
-            if (issue_last_iter) slot_state[slot] <= SLOT_FINISH;
+            if (pick_stage.last_iter) slot_state[slot] <= SLOT_FINISH;
           end
         end
 

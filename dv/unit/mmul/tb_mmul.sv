@@ -768,8 +768,8 @@ module tb_mmul;
     always @(posedge clk) begin
       if (peek_request) begin
         acc_nonzero[bank] = 0;
-        for (int row = 0; row < $size(dut.u_acc.g_bank[bank].u_ram.storage); row++) begin
-          if (dut.u_acc.g_bank[bank].u_ram.storage[row] != '0) acc_nonzero[bank]++;
+        for (int row = 0; row < $size(dut.u_acc.g_bank[bank].u_ram.g_model.storage); row++) begin
+          if (dut.u_acc.g_bank[bank].u_ram.g_model.storage[row] != '0) acc_nonzero[bank]++;
           if (dut.u_acc.valid_q[bank][row]) acc_nonzero[bank]++;
         end
         if (dut.u_acc.g_bank[bank].u_ram.rd_data != '0) acc_nonzero[bank]++;
@@ -782,8 +782,11 @@ module tb_mmul;
     int count = 0;
     for (int row = 0; row < $size(dut.op_a_q); row++) begin
       if (dut.op_a_q[row] != '0) count++;
-      if (dut.op_b_q[row] != '0) count++;
+      if (dut.u_b_rows.u_ram.g_model.storage[row] != '0) count++;
+      if (dut.u_b_rows.valid_q[row]) count++;
     end
+    if (dut.u_b_rows.u_ram.rd_data != '0) count++;
+    if ((dut.issue_a_q != '0) || (dut.issue_m_q != '0) || (dut.select_n_row_q != '0)) count++;
     for (int row = 0; row < $size(dut.cache_q); row++) if (dut.cache_q[row] != '0) count++;
     foreach (dut.slot_c[slot]) begin
       if (dut.slot_c[slot] != '0) count++;
@@ -803,7 +806,7 @@ module tb_mmul;
     int guard = 0;
     int acc_words = 0;
     int registers;
-    while (dut.acc_scrub_busy && guard < 1000) begin
+    while (dut.scrub_busy && guard < 1000) begin
       @(posedge clk);
       guard++;
     end
@@ -814,7 +817,7 @@ module tb_mmul;
     peek_request = 1'b0;
     foreach (acc_nonzero[bank]) acc_words += acc_nonzero[bank];
     registers = nonzero_registers();
-    if (dut.acc_scrub_busy) $display("TEST %s FAIL scrub still running", name);
+    if (dut.scrub_busy) $display("TEST %s FAIL scrub still running", name);
     else if ((acc_words == 0) && (registers == 0))
       $display("TEST %s PASS scrub done %0d cycles after the check began", name, guard);
     else
