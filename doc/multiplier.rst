@@ -179,7 +179,11 @@ each of the two t0 words and the a·c word), seven full-adder levels, and
 stage A has about 0.5 ns left for two of them if B does not close. The
 quotient path is synthesized on its own (``make synth-mmul``) before the rest
 of the pipeline is timed, because the loop leaves no room for a fourth
-stage.
+stage. That run (unbuffered netlist, slow corner) puts a 16 by 16 digit
+product alone at -65 ps from register to register, so stage A cannot also
+take the t0 tree. The tree has to move into the accumulate stage, which
+would form t0 in carry-save beside the window registers, and that stage has
+to close first.
 
 The accumulator read for beat k + 1 is taken at the same edge as the write
 of beat k. Consecutive beats of one iteration overlap in two window words
@@ -338,7 +342,8 @@ The RTL follows this note in part. Built and tested (``test-mmul``,
 
 - the wrapper tiling and its flop model;
 - the accumulator in RAM banks with valid bits, the same-edge bypass and its
-  cover point, and the scrub;
+  cover point, and the scrub, with the rotation selects and write rows taken
+  from registers of the read stage, one copy per bank;
 - the B store in RAM with valid bits and the scrub, read through the pick,
   address and select stages, with pending bits in place of bookings;
 - the one-cycle clear of every flop listed above;

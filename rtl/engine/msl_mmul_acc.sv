@@ -20,9 +20,6 @@ module msl_mmul_acc #(
     input logic beat_first,
     input logic beat_last,
     input logic beat_last_iter,
-    input logic [$clog2(LANES/2+2)-1:0] beat_bank,  // bank of window word 0
-    input logic [$clog2(ROWS)-1:0] beat_row,
-    input logic [$clog2(ROWS)-1:0] beat_row_next,
     input logic [$clog2(LANES/2+2):0] beat_guard_word,  // window word of a_i * b_s
     input logic [WORD_BITS-1:0] beat_a_word,
     input logic beat_a_guard,
@@ -59,7 +56,7 @@ module msl_mmul_acc #(
 
   typedef logic [PAIR_BITS-1:0] pair_t;
 
-  logic  valid_q       [WINDOW] [ ROWS];
+  logic  valid_q       [WINDOW]                                                     [ ROWS];
   row_t  read_rows     [WINDOW];
   logic  ram_read;
   row_t  ram_read_row  [WINDOW];
@@ -74,11 +71,14 @@ module msl_mmul_acc #(
   acc_t  bank_carry    [WINDOW];
   acc_t  old_sum       [WINDOW];
   acc_t  old_carry     [WINDOW];
-  acc_t  terms         [WINDOW] [TERMS];
-  acc_t  new_pair      [WINDOW] [    2];
+  acc_t  terms         [WINDOW]                                                     [TERMS];
+  acc_t  new_pair      [WINDOW]                                                     [    2];
   acc_t  write_sum     [WINDOW];
   acc_t  write_carry   [WINDOW];
   row_t  bank_row      [WINDOW];
+  bank_t word_bank_q   [WINDOW];  // bank of window word 0, one copy per window word
+  bank_t write_bank_q  [WINDOW];  // the same, one copy per RAM bank
+  row_t  write_row_q   [WINDOW];
 
   // READ ADDRESSES OF THE NEXT BEAT
   always_comb begin
@@ -92,14 +92,14 @@ module msl_mmul_acc #(
   always_comb begin
     for (int unsigned bank = 0; bank < WINDOW; bank++) begin
       pair_t pair;
-      bank_row[bank] = (bank_t'(bank) >= beat_bank) ? beat_row : beat_row_next;
+      bank_row[bank] = write_row_q[bank];
       pair = bypass_q[bank] ? bypass_data_q[bank] : (read_valid_q[bank] ? ram_data[bank] : '0);
       bank_sum[bank] = pair[PAIR_BITS-1:ACC_BITS];
       bank_carry[bank] = pair[ACC_BITS-1:0];
     end
     for (int unsigned w = 0; w < WINDOW; w++) begin
       int unsigned bank;
-      bank = int'(beat_bank) + w;
+      bank = int'(word_bank_q[w]) + w;
       if (bank >= WINDOW) bank = bank - WINDOW;
       old_sum[w]   = bank_sum[bank];
       old_carry[w] = bank_carry[bank];
@@ -167,7 +167,8 @@ module msl_mmul_acc #(
   always_comb begin
     for (int unsigned bank = 0; bank < WINDOW; bank++) begin
       bank_t w;
-      w = bank_t'((bank >= int'(beat_bank)) ? bank - int'(beat_bank) : bank + WINDOW - int'(beat_bank));
+      w = bank_t'((bank >= int'(write_bank_q[bank])) ? bank - int'(write_bank_q[bank])
+          : bank + WINDOW - int'(write_bank_q[bank]));
       write_sum[bank] = new_pair[w][0];
       write_carry[bank] = new_pair[w][1];
     end
@@ -217,6 +218,9 @@ module msl_mmul_acc #(
       scrub_row_q  <= '0;
       scrub_read_q <= 1'b0;
       for (int unsigned bank = 0; bank < WINDOW; bank++) begin
+        word_bank_q[bank]   <= '0;
+        write_bank_q[bank]  <= '0;
+        write_row_q[bank]   <= '0;
         read_valid_q[bank]  <= 1'b0;
         bypass_q[bank]      <= 1'b0;
         bypass_data_q[bank] <= '0;
@@ -241,6 +245,11 @@ module msl_mmul_acc #(
       end
       for (int unsigned bank = 0; bank < WINDOW; bank++) begin
         if (beat_valid) valid_q[bank][bank_row[bank]] <= 1'b1;
+        // The read side's bank and rows are the update's one cycle later, so the selects of the
+        // window rotation come from registers of their own instead of one wide fanout.
+        word_bank_q[bank] <= read_bank;
+        write_bank_q[bank] <= read_bank;
+        write_row_q[bank] <= read_rows[bank];
         read_valid_q[bank] <= read_valid && valid_q[bank][read_rows[bank]];
         bypass_q[bank] <= read_valid && beat_valid && (read_rows[bank] == bank_row[bank]);
         if (beat_valid) bypass_data_q[bank] <= {write_sum[bank], write_carry[bank]};
