@@ -1,0 +1,357 @@
+Montgomery multiplier
+=====================
+
+The multiplier (``msl_mmul``) computes A·B·R^-1 mod N by word-serial CIOS.
+Every beat feeds ``LANES`` word multipliers: half of them form a_i·b_j for
+``LANES/2`` consecutive words of B, the other half m_i·n_j for the same words
+of N. The carry-save products are added into a window of ``LANES/2 + 2``
+accumulator words, and the window moves by ``LANES/2`` words per beat. A
+product of s words takes ceil(s / (LANES/2)) beats per iteration and s
+iterations. The quotient digit of the next iteration is m = t0·n' + a·c, with
+c = b0·n' computed once per product, so it needs only the low word t0 of the
+updated window. The last iteration's windows go through the resolve pipe,
+which propagates carries, takes the radix-4 guard step and assembles rows of
+eight words for the operand RAM, the add/subtract unit and dependent
+products.
+
+This note describes the rebuilt unit. It keeps the ports and the behaviour
+that the sequencer and the P-256 program see: ``msl_unit_if``,
+``msl_ram_port_if``, ``msl_fwd_if`` and ``msl_modc_if`` are unchanged, and
+so are the rel, wb and forwarding events of each command. Numbers below are
+for the DPU build (64-bit words, eight lanes) unless a line says otherwise.
+
+Parameters
+----------
+
+The slot counts and the sizes that set the storage depths are parameters of
+``msl_mmul``. The engine instantiates the defaults. The formal build at
+16-bit words and two lanes sets them smaller.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``SMALL_SLOTS``
+     - 12
+     - slots for products of up to ``SMALL_WORDS`` words
+   * - ``LARGE_SLOTS``
+     - 2
+     - slots for products of up to ``MAX_WORDS`` words
+   * - ``SMALL_WORDS``
+     - 16
+     - largest small product in words (1,024 bits at 64-bit words)
+   * - ``MAX_WORDS``
+     - 64
+     - largest product in words (4,096 bits at 64-bit words)
+
+Twelve small slots hold ten 576-bit products in flight with two to spare,
+and the two large slots hold two products of any size. A small product also
+takes a large slot when every small slot is busy.
+
+Storage
+-------
+
+Every array above 4,096 bits sits in ``msl_ram_1r1w`` instances. The wrapper
+keeps its ports and tiles any depth and width from ``fakeregfile_128x64``
+under ``MSL_ASAP7_MACROS`` (columns of 64 bits, banks of 128 rows, the last
+column and bank partly used). Without the define it is the project's flop
+model with the same read timing: the address is taken at a clock edge and
+the data is valid after it. A read of a row written at the same edge returns
+the old contents in both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 26 22 18 18
+
+   * - Array
+     - Organization
+     - Size (default)
+     - Writers
+     - Readers
+   * - A store
+     - eight word banks, one RAM each
+     - 54 rows x 8 x 64 bits, 8 macros
+     - loads, stream-in, copy
+     - quotient path (a_{i+1}), issue (a_i)
+   * - B store
+     - eight word banks, one RAM each
+     - 54 rows x 8 x 64 bits, 8 macros
+     - loads, stream-in, copy
+     - issue (four words per beat)
+   * - Result store
+     - two RAMs by row parity
+     - 2 x 34 rows x 512 bits, 16 macros
+     - resolve (one row per parity per cycle)
+     - drain, copy
+   * - Accumulator
+     - one RAM per window bank, sum and carry side by side
+     - 6 banks x 58 rows x 138 bits, 18 macros
+     - accumulate
+     - accumulate
+   * - Modulus cache
+     - flops
+     - 8 rows x 512 bits (4,096 bits)
+     - modulus load
+     - issue, ``modc`` port
+
+A slot owns a fixed range of rows in every store: 3 operand rows and 3
+accumulator rows for a small slot, 9 and 11 for a large one. The operand
+rows hold s + 1 words (the guard word included). Word banks in the A and B
+stores let a half row of four words be written (a streamed result) and a
+single word be read (a_{i+1}) without masks on the wrapper.
+
+Each store row has a valid bit in flops (54 + 54 + 68 rows, and one bit per
+accumulator bank and row, 348). A read of a row whose bit is clear returns
+zero at the read data register. The bits of a slot are cleared when the slot
+is allocated, and every bit is cleared by abort, ``MUL_CLEAR``, function reset
+and reset. This replaces the clear of a slot's accumulator rows at
+allocation, which the flop arrays did in one cycle.
+
+Pipeline
+--------
+
+Cycles are counted from the lane start L of a beat, the cycle in which its
+operands sit in the lane input registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 72
+
+   * - Cycle
+     - Stage
+     - Work
+   * - L-4
+     - pick
+     - One slot is chosen from registered flags (booked, ready, continuing
+       iteration) and registered with its beat and iteration numbers
+   * - L-3
+     - address
+     - Row base of the slot plus beat offset for the B store, word address
+       of a_{i+1}, cache row, accumulator rows of both window halves. All are
+       registered, one copy per lane group and per accumulator bank
+   * - L-2
+     - read
+     - Addresses at the RAM inputs, taken at the end of the cycle
+   * - L-1
+     - select
+     - RAM data, valid masking, words past the value forced to zero, into the
+       lane input registers. m comes from the quotient path's last stage or
+       from the slot's register
+   * - L to L+2
+     - lanes
+     - Digit products, first reduction, carry-save pair (unchanged)
+   * - L+2
+     - accumulator read
+     - Bank addresses at the accumulator RAM inputs (formed at L+1)
+   * - L+3
+     - accumulate
+     - Read-after-write bypass, 15-term carry-save update per window word,
+       write of the six banks, window registers
+   * - L+4
+     - quotient A
+     - t0 from the window (five terms to two), digit products of t0·n'
+   * - L+5
+     - quotient B
+     - Carry-save reduction of those products and the word a_{i+1}·c, which
+       a separate low multiplier has formed since L
+   * - L+6
+     - quotient C
+     - Carry-propagate add, into the lane input registers of the next
+       iteration and the slot's m register
+   * - L+4 to L+7
+     - resolve
+     - Last iteration only: terms, word sums, carry-select, ripple and rows
+   * - L+8
+     - write
+     - Result row into the result store, and into a consumer's A or B store
+       when one is subscribed. A ``MUL_AB`` row goes on to the operand RAM in
+       the same cycle when the drain is free
+
+The quotient loop stays at seven cycles (L to L+7), because the old operand
+register stage of the quotient path is now spent on t0 and the digit
+products, and the a·c product is formed ahead. The third stage that missed
+2.5 ns by 1,375 ps (a 30-term reduction and a 64-bit add in one cycle) is
+split into stages B and C. Stage B reduces 21 terms (ten digit products of
+each of the two t0 words and the a·c word), seven full-adder levels, and
+stage A has about 0.5 ns left for two of them if B does not close. The
+quotient path is synthesized on its own (``make synth-mmul``) before the rest
+of the pipeline is timed, because the loop leaves no room for a fourth
+stage. That run (unbuffered netlist, slow corner) puts a 16 by 16 digit
+product alone at -65 ps from register to register, so stage A cannot also
+take the t0 tree. The tree has to move into the accumulate stage, which
+would form t0 in carry-save beside the window registers, and that stage has
+to close first.
+
+The accumulator read for beat k + 1 is taken at the same edge as the write
+of beat k. Consecutive beats of one iteration overlap in two window words
+(one at two lanes), so the read would see the old row. The addresses are
+compared at L+2 and a bank that matches takes the registered write data at
+L+3 instead of the RAM data. Beats two apart overlap only at two lanes (one
+word), and that row has been written an edge earlier, so one bypass register
+per bank is enough. A cover point counts the bypass.
+
+Slot schedule
+-------------
+
+A slot goes FREE, LOAD, RUN, FINISH, DONE and back to FREE, with HOLD while
+another slot still copies its result. The pick takes, in order:
+
+- the next beat of the iteration under way, so that an iteration's beats
+  stay consecutive (the resolve pipe keeps carries between them);
+- a candidate slot, the one furthest in its iterations first, ties round
+  robin.
+
+A slot becomes a candidate (its pending bit is set) in the cycle its quotient
+digit starts in the quotient path or its m0 pass starts, and stays one until
+its beat 0 is picked. There is no table of booked cycles, so two products due
+in one cycle simply compete and the loser is picked later. A beat picked in
+the first cycle meets the digit at the select stage as it leaves the quotient
+path (or the preparation), and a later one takes it from the slot's m
+register. A slot in LOAD is a candidate only once its last operand row is in
+the store, or is written at the pick edge.
+
+Preparation of a product (c = b0·n', then m0 = a0·c) runs on its own low
+multiplier of four stages as soon as b0 and a0 are in, from the load data or
+from a streamed producer.
+
+Dependent products
+------------------
+
+At accept, a source that is the destination of a ``MUL_AB`` still in a slot
+is matched, as before. The first consumer per side (A or B) of a producer
+subscribes to its result and gets the rows written into its own store as
+they leave the resolve pipe, with the stream-in write of each row counted
+like a loaded row. Word 0 of the result goes straight to the consumer's
+preparation. A later consumer, or one that arrives after the first row has
+left, copies the rows from the result store at a lower priority than the
+drain. The producer keeps its slot in HOLD until every copy is done.
+
+Every store has one writer per cycle. Two products can meet on one store: a
+load arriving for product X, a row streaming into product Y and a copy into
+product Z. The stream-in write lands at a fixed cycle that is known at resolve
+stage r1, four cycles ahead, so the loader does not request a row whose data
+would arrive in that cycle and asks again a cycle later. A copy waits a cycle
+for a load or a stream-in, because neither of those can wait.
+
+A consumer accepted in the cycle its producer's drain ends is counted at the
+same edge, so the producer goes to HOLD rather than FREE and its rows stay
+valid for the copy.
+
+Abort and the clear of secrets
+------------------------------
+
+Abort, ``MUL_CLEAR``, function reset and reset clear in one cycle every flop
+that can hold a job's value or control: slot states and pending bits, the
+pick, address and select registers, the modulus cache and both n' words, the
+per-slot c, m, a and b0 words, the preparation, a·c and quotient multipliers,
+the lane pipelines, the accumulator window and bypass registers, the resolve
+pipe, the drain and forwarding data, and every valid bit. The clear wins over
+a write or a valid bit set at the same edge. A RAM read in flight returns
+data into a select register that is already cleared and does not load it.
+Port writes, wb, rel and forwarding valid are gated with abort in the abort
+cycle itself. The unit is idle again in the cycle after the clear, as now,
+so the engine's done comes at the same cycle count.
+
+A job's done needs no separate clear, because every program ends with the
+sequencer's ``MUL_CLEAR`` in its scrub step, whose cost is already part of
+the fixed cycle count. Within a job, a slot's rows are invalidated when it is
+allocated again.
+
+The valid bits make the old rows unreadable at once. A background pass then
+writes zeros into every row whose bit is clear, one row per RAM per cycle,
+and reads one row back so that the macro's output register holds zeros as
+well. It writes only in cycles without a functional write and reads only in
+cycles without a functional read, so it never delays a job and a job's
+timing cannot depend on the one before. It never holds idle low and
+finishes within 64 cycles of an idle unit (116 at 16-bit words and two
+lanes).
+
+At the accumulator, the bypass register wins over the valid mask: the first
+beat that writes a row and the next beat that reads it meet at one edge
+while the row's bit is still clear.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 14 14 26
+
+   * - Figure
+     - Target
+     - Plan
+     - Limit of the plan
+   * - 256-bit products, issue interval
+     - 4
+     - 4
+     - one beat per cycle
+   * - 1,024-bit products, issue interval
+     - 64
+     - 64
+     - one beat per cycle
+   * - Idle lane cycles between 1,024-bit products
+     - at most 1
+     - 0
+     - independent products, two or more in flight. Two interleaved
+       dependent chains (RSA CRT) idle about 4 per product
+   * - Quotient loop
+     - at most 7
+     - 7
+     - lanes 3, accumulate 1, quotient 3
+   * - 256-bit chain, issue to dependent issue
+     - at most 36
+     - 37
+     - three loops 21, word 0 resolved 8, preparation 8 (36 with the fused
+       preparation, no margin)
+   * - Lone 256-bit product, accept to write-back
+     - at most 36
+     - 41
+     - loads 3, preparation 8, three loops 21, lanes and accumulate 4,
+       resolve 4, write 1 (about 38 at best with the preparation fused and
+       overlapped with the loads)
+   * - Dependent 1,024-bit start after the producer's last beat
+     - at most 6
+     - 13
+     - word 0 resolved 8 cycles after the producer's last-iteration beat 0,
+       then preparation 8. The consumer's beat 3 cannot read b12..b15 before
+       they are written, so 8 is a floor even with no preparation
+   * - P-384 and P-521 products, lane beats
+     - 2s²/8
+     - 12 and 27
+     - ceil(s/4) beats per iteration, against 9 and 20.25
+
+Three figures miss by plan, and they are listed as known misses before any
+RTL attempt. The lone product pays for two dependent word products before its
+first beat and for three quotient loops, so 36 would need a loop of five
+cycles, which the stage table does not allow. The 256-bit chain needs the
+fused preparation (a0·b0·n' as one reduction from carry-save a0·b0) to reach
+36. The dependent 1,024-bit start waits for word 0 of the result and then for
+c and m0. A short path for word 0 (the low 66 bits and the guard step only),
+a bypass of streamed half rows into the select stage and the fused
+preparation bring it to about 9, still above 6. At 13, two interleaved
+RSA-2048 CRT chains take about 198,100 cycles against 200,000.
+
+Status of the RTL
+-----------------
+
+The RTL follows this note in part. Built and tested (``test-mmul``,
+``test-mmul-w16``):
+
+- the wrapper tiling and its flop model;
+- the accumulator in RAM banks with valid bits, the same-edge bypass and its
+  cover point, and the scrub, with the rotation selects and write rows taken
+  from registers of the read stage, one copy per bank;
+- the B store in RAM with valid bits and the scrub, read through the pick,
+  address and select stages, with pending bits in place of bookings;
+- the one-cycle clear of every flop listed above;
+- the parameters ``SMALL_SLOTS``, ``LARGE_SLOTS``, ``SMALL_WORDS`` and
+  ``MAX_WORDS``.
+
+Not built yet: the A store and the result store (A and result rows are still
+one flop array, about 27 kbit per engine), streaming into a dependent
+product (finished rows are still copied), the three-stage quotient path with
+a·c formed ahead, the fused preparation, and the split of ``msl_mmul.sv``
+below 600 lines.
