@@ -73,7 +73,28 @@ module tb_dispatch #(
       .scrub_done   (key_scrub_done)
   );
 
+  // A second key store with the bench as its only client, for request
+  // timing that the stager never produces
+  msl_key_if solo_key ();
+  msl_fnrst_if solo_fn ();
+  logic solo_busy;
+  logic solo_scrub_done;
+
+  msl_keystore u_keystore_solo (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tamper       (tamper),
+      .key          (solo_key),
+      .fnrst        (solo_fn),
+      .key_cmd_valid(1'b0),
+      .key_cmd_all  (1'b0),
+      .key_cmd_slot ('0),
+      .key_busy     (solo_busy),
+      .scrub_done   (solo_scrub_done)
+  );
+
   logic [NUM_ENGINES-1:0] eng_busy_view;
+  logic [NUM_ENGINES-1:0][NUM_CTX-1:0] ctx_zeroed;
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
     assign eng_busy_view[e] = eng[e].busy;
@@ -82,7 +103,8 @@ module tb_dispatch #(
         .clk     (clk),
         .rst_n   (rst_n),
         .eng     (eng[e]),
-        .conflict(conflict[e])
+        .conflict(conflict[e]),
+        .zeroed  (ctx_zeroed[e])
     );
   end
 
@@ -107,6 +129,10 @@ module tb_dispatch #(
     if (!entropy_up || entropy_count != entropy_seen) entropy_up <= ($urandom_range(2) != 0);
     entropy_seen <= entropy_count;
   end
+
+  // KEY LOAD PORT USE
+  longint ld_cycles = 0;
+  always @(posedge clk) if (rst_n && key.ld_valid) ld_cycles <= ld_cycles + 1;
 
   // ENGINE USE
   longint engine_busy_cycles = 0;
@@ -522,6 +548,15 @@ module tb_dispatch #(
     fn_dispatch.valid = 1'b0;
     fn_key.valid = 1'b0;
     key_cmd_valid = 1'b0;
+    solo_fn.valid = 1'b0;
+    solo_fn.func = '0;
+    solo_fn.all = 1'b0;
+    solo_fn.flr = 1'b0;
+    solo_key.rsv_valid = 1'b0;
+    solo_key.cp_valid = 1'b0;
+    solo_key.ld_valid = 1'b0;
+    solo_key.ld_commit = 1'b0;
+    solo_key.ld_cancel = 1'b0;
     rd_err_lo = '1;
     rd_err_hi = '0;
     wr_err_lo = '1;
@@ -536,7 +571,7 @@ module tb_dispatch #(
     @(negedge clk);
     rst_n = 1'b1;
     clear_ends();
-    while (!(key_scrub_done && ctx_scrub_done)) @(posedge clk);
+    while (!(key_scrub_done && ctx_scrub_done && solo_scrub_done)) @(posedge clk);
   endtask
 
   `include "tb_dispatch_cases.svh"

@@ -289,6 +289,48 @@
     end_case("dispatch_early_end");
   endtask
 
+  // SIGNS BESIDE A KEY STORE SWEEP
+  // Only KEY_LOAD staging may use the key store's load port, and a sweep of
+  // every slot must not hold up the operand reads of an inline-key sign.
+  task automatic case_sign_beside_sweep();
+    status_e st;
+    logic timed_out;
+    longint ld_before;
+    longint sweep_start;
+    longint start_seen;
+    begin_case();
+    reset_all();
+    put_field(OPERAND_BASE, E_VALUE);
+    put_field(OPERAND_BASE + 32, D_VALUE);
+    run_load(1, OPERAND_BASE + 32, 3, 64'h2, st);
+    expect_status(st, STS_SUCCESS, "load slot 3");
+
+    ld_before = ld_cycles;
+    run_sign(2, 1, OPERAND_BASE, RESULT_BASE, 1'b1, 3, st);
+    expect_status(st, STS_SUCCESS, "slot-key sign");
+    run_sign(3, 1, OPERAND_BASE, RESULT_BASE + 64, 1'b0, 0, st);
+    expect_status(st, STS_SUCCESS, "inline sign");
+    check(ld_cycles == ld_before, $sformatf("key load port used for %0d cycles by signs", ld_cycles - ld_before));
+
+    key_command(1'b1, '0);
+    sweep_start = cycle;
+    end_count[4] = 0;
+    submit(4, 2, sign_desc(OPERAND_BASE, RESULT_BASE + 128, 1'b0, 0));
+    start_seen = 0;
+    while (start_seen == 0 && cycle - sweep_start < 5000) begin
+      @(posedge clk);
+      if (eng_busy_view != '0) start_seen = cycle;
+    end
+    check(start_seen != 0 && key_busy, $sformatf(
+          "inline sign started %0d cycles after a sweep began, sweep still running %b", start_seen - sweep_start,
+          key_busy));
+    wait_end(4, timed_out);
+    expect_status(end_status_of[4], STS_SUCCESS, "inline sign beside the sweep");
+    check(get_field(RESULT_BASE + 128) == D_VALUE, "inline sign beside the sweep, r");
+    check(ld_cycles == ld_before, $sformatf("key load port used for %0d cycles by signs", ld_cycles - ld_before));
+    end_case("dispatch_sign_beside_sweep");
+  endtask
+
   // CONTEXT CHOICE AND DOUBLE BUFFERING
   task automatic case_assignment();
     logic [7:0] lengths[4] = '{8'd40, 8'd10, 8'd20, 8'd30};
@@ -364,6 +406,114 @@
             "engines idle more than a tenth of the time with a full queue");
     end
     end_case("dispatch_assignment");
+  endtask
+
+  // FUNCTION RESET AT EACH DISPATCHER STAGE
+  // A job of function 3 is caught running on each engine, staged and waiting
+  // to start, and queued for a context, among jobs of function 4. Then a PF
+  // FLR meets jobs in every stage. Dropped jobs must not end or write, their
+  // contexts must be cleared before the ack, and the others end bit-exact.
+  localparam logic [63:0] DROP_RESULT = RESULT_BASE + 64'h800;
+
+  task automatic flr_submit(input job_t tag, input func_t func);
+    end_count[tag] = 0;
+    put_field(RESULT_BASE + 64 * tag, '0);
+    put_field(RESULT_BASE + 64 * tag + 32, '0);
+    submit(tag, func, sign_desc(OPERAND_BASE, (func == 3) ? DROP_RESULT : RESULT_BASE + 64 * tag, 1'b0, 0));
+  endtask
+
+  task automatic flr_expect_done(input job_t tag);
+    logic timed_out;
+    wait_end(tag, timed_out);
+    expect_status(end_status_of[tag], STS_SUCCESS, $sformatf("job %0d beside the reset", tag));
+    check(end_count[tag] == 1, $sformatf("job %0d ended %0d times", tag, end_count[tag]));
+    check(get_field(RESULT_BASE + 64 * tag) == D_VALUE, $sformatf("job %0d r", tag));
+    check(get_field(RESULT_BASE + 64 * tag + 32) == e_with(8'h00, 8'd40), $sformatf("job %0d s", tag));
+  endtask
+
+  task automatic flr_expect_dropped(input job_t tag, input string where, input int cycles, inout int worst);
+    check(cycles < 2000, $sformatf("reset %s acked after %0d cycles", where, cycles));
+    if (cycles > worst) worst = cycles;
+    check(end_count[tag] == 0, $sformatf("job dropped %s ended", where));
+    check(get_field(DROP_RESULT) == '0 && get_field(DROP_RESULT + 32) == '0, $sformatf(
+          "job dropped %s wrote a result", where));
+  endtask
+
+  task automatic case_flr_every_stage();
+    int cycles;
+    int worst;
+    int reads;
+    logic timed_out;
+    begin_case();
+    worst = 0;
+    put_field(OPERAND_BASE, e_with(8'h00, 8'd40));
+    put_field(OPERAND_BASE + 32, D_VALUE);
+    put_field(DROP_RESULT, '0);
+    put_field(DROP_RESULT + 32, '0);
+
+    // Running on engine e, idle engines are taken in index order
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      reset_all();
+      rd_ids.delete();
+      for (int j = 0; j < NUM_ENGINES; j++) flr_submit(job_t'(j), (j == e) ? 3 : 4);
+      wait_cycles(800);
+      check(rd_ids.size() == 2 * NUM_ENGINES && rd_ids[2*e] == axi_id_t'(1 + 2 * e), $sformatf(
+            "job of function 3 not staged on engine %0d: %p", e, rd_ids));
+      check(eng_busy_view == '1, "not every engine running before the reset");
+      function_reset(3, 1'b0, 1'b1, cycles);
+      check(ctx_zeroed[e][0], $sformatf("context 0 of engine %0d not cleared by the ack", e));
+      for (int j = 0; j < NUM_ENGINES; j++) if (j != e) flr_expect_done(job_t'(j));
+      flr_expect_dropped(job_t'(e), $sformatf("running on engine %0d", e), cycles, worst);
+    end
+
+    // Staged and waiting for its engine
+    reset_all();
+    rd_ids.delete();
+    for (int j = 0; j < NUM_ENGINES; j++) flr_submit(job_t'(j), 4);
+    wait_cycles(100);
+    flr_submit(8, 3);
+    wait_cycles(800);
+    check(rd_ids.size() == 2 * NUM_ENGINES + 2 && rd_ids[2*NUM_ENGINES] == axi_id_t'(2), $sformatf(
+          "job of function 3 not staged behind engine 0: %p", rd_ids));
+    check(u_dispatch.ctx_ready[1], "staged job not ready on context 1");
+    function_reset(3, 1'b0, 1'b1, cycles);
+    check(ctx_zeroed[0][1], "staged context not cleared by the ack");
+    for (int j = 0; j < NUM_ENGINES; j++) flr_expect_done(job_t'(j));
+    flr_expect_dropped(8, "staged", cycles, worst);
+
+    // Queued while every context is taken
+    reset_all();
+    for (int j = 0; j < 2 * NUM_ENGINES; j++) flr_submit(job_t'(j), 4);
+    flr_submit(12, 3);
+    flr_submit(13, 4);
+    wait_cycles(1500);
+    reads = rd_requests;
+    check(u_dispatch.ctx_free == '0, "a context free while jobs are queued");
+    function_reset(3, 1'b0, 1'b1, cycles);
+    for (int j = 0; j < 2 * NUM_ENGINES; j++) flr_expect_done(job_t'(j));
+    flr_expect_done(13);
+    check(rd_requests == reads + 2, $sformatf("%0d operand reads after the reset, expected 2", rd_requests - reads));
+    flr_expect_dropped(12, "queued", cycles, worst);
+
+    // PF FLR with jobs running, staged, staging and queued
+    reset_all();
+    for (int j = 0; j < 2 * NUM_ENGINES + 2; j++) flr_submit(job_t'(j), func_t'(4 + j % 3));
+    wait_cycles(300);
+    function_reset(0, 1'b1, 1'b1, cycles);
+    check(cycles < 2000, $sformatf("PF reset acked after %0d cycles", cycles));
+    if (cycles > worst) worst = cycles;
+    check(u_dispatch.ctx_free == '1, "context still held after the PF reset");
+    check(ctx_zeroed == '1, "context not cleared by the PF reset");
+    wait_cycles(4000);
+    for (int j = 0; j < 2 * NUM_ENGINES + 2; j++) begin
+      check(end_count[j] == 0, $sformatf("job %0d ended after the PF reset", j));
+    end
+
+    // The block still works
+    flr_submit(0, 4);
+    flr_expect_done(0);
+    $display("MEASURE dispatch_flr_stage_worst_cycles %0d (running on each engine, staged, queued, PF)", worst);
+    end_case("dispatch_flr_every_stage");
   endtask
 
   // FUNCTION RESET
@@ -497,6 +647,90 @@
     end_case("dispatch_unload_stop");
   endtask
 
+  // BACK-TO-BACK COPIES ON A DIRECTLY DRIVEN KEY STORE
+  // The copy port shares cp_revoked between a refused grant and the last row
+  // of a copy, so a grant must wait until the rows of the previous copy are out.
+  task automatic solo_load(input slot_t slot, input logic [63:0] owner, input logic [255:0] value);
+    @(negedge clk);
+    solo_key.rsv_valid = 1'b1;
+    solo_key.rsv_slot  = slot;
+    solo_key.rsv_type  = key_type_of(SZ_P256);
+    solo_key.rsv_owner = owner;
+    #0;
+    while (!solo_key.rsv_ready) begin
+      @(negedge clk);
+    end
+    check(solo_key.rsv_ok, $sformatf("solo slot %0d not reserved", slot));
+    @(negedge clk);
+    solo_key.rsv_valid = 1'b0;
+    for (int w = 3; w >= 0; w--) begin
+      solo_key.ld_valid  = 1'b1;
+      solo_key.ld_slot   = slot;
+      solo_key.ld_word   = 9'(w);
+      solo_key.ld_data   = value[64*w+:64];
+      solo_key.ld_commit = (w == 0);
+      solo_key.ld_cancel = 1'b0;
+      @(posedge clk);
+      while (!solo_key.ld_ready) @(posedge clk);
+      @(negedge clk);
+    end
+    solo_key.ld_valid  = 1'b0;
+    solo_key.ld_commit = 1'b0;
+    while (!solo_key.ld_done) @(posedge clk);
+    @(negedge clk);
+    check(solo_key.slot_valid[slot], $sformatf("solo slot %0d not valid after load", slot));
+  endtask
+
+  task automatic case_copy_back_to_back();
+    logic [15:0] good_gen;
+    longint last_row_cycle;
+    longint grant_cycle[2];
+    int grants;
+    int rows;
+    logic revoked_on_row;
+    begin_case();
+    reset_all();
+    solo_load(4, 64'h2, D_VALUE);
+    good_gen = solo_key.slot_gen[4];
+
+    // A good one-row copy, then at once a copy with a stale generation
+    @(negedge clk);
+    solo_key.cp_valid = 1'b1;
+    solo_key.cp_slot  = 4;
+    solo_key.cp_func  = 1;
+    solo_key.cp_type  = key_type_of(SZ_P256);
+    solo_key.cp_gen   = good_gen;
+    solo_key.cp_rows  = 6'd1;
+    grants = 0;
+    rows = 0;
+    last_row_cycle = 0;
+    revoked_on_row = 1'b0;
+    for (int n = 0; n < 40; n++) begin
+      @(posedge clk);
+      if (solo_key.row_valid) begin
+        rows++;
+        if (solo_key.row_data[0] != D_VALUE[63:0]) check(1'b0, "solo copy row data");
+        if (solo_key.row_last) begin
+          last_row_cycle = cycle;
+          if (solo_key.cp_revoked) revoked_on_row = 1'b1;
+        end
+      end
+      if (solo_key.cp_valid && solo_key.cp_ready) begin
+        grant_cycle[grants] = cycle;
+        grants++;
+        @(negedge clk);
+        solo_key.cp_gen = good_gen + 16'd1;
+        if (grants == 2) solo_key.cp_valid = 1'b0;
+      end
+    end
+    check(grants == 2, $sformatf("%0d copy grants, expected 2", grants));
+    check(rows == 1, $sformatf("%0d rows for a one-row copy", rows));
+    check(!revoked_on_row, "good copy ended revoked");
+    check(grants == 2 && last_row_cycle != 0 && grant_cycle[1] > last_row_cycle, $sformatf(
+          "second grant in cycle %0d, last row of the first copy in cycle %0d", grant_cycle[1], last_row_cycle));
+    end_case("keystore_copy_back_to_back");
+  endtask
+
   // ZEROIZATION TIME WITH EVERY SLOT FULL
   task automatic case_zeroize_time();
     status_e st;
@@ -539,14 +773,17 @@
       if (only == "" || only == "decode_order") case_decode_order();
       if (only == "" || only == "key_load") case_key_load();
       if (only == "" || only == "early_end") case_early_end();
+      if (only == "" || only == "sign_beside_sweep") case_sign_beside_sweep();
       if (only == "" || only == "assignment") case_assignment();
       if (only == "" || only == "function_reset") case_function_reset();
+      if (only == "" || only == "flr_every_stage") case_flr_every_stage();
       if (only == "" || only == "tamper") case_tamper();
       if (only == "" || only == "unload_stop") case_unload_stop();
     end else begin
       if (only == "" || only == "key_load_races") case_key_load_races();
       if (only == "" || only == "zeroize_copy") case_zeroize_copy();
       if (only == "" || only == "zeroize_time") case_zeroize_time();
+      if (only == "" || only == "copy_back_to_back") case_copy_back_to_back();
     end
     $finish;
   end

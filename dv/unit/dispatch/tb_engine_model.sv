@@ -5,7 +5,8 @@ module tb_engine_model
     input  logic             clk,
     input  logic             rst_n,
            msl_eng_if.engine eng,
-    output logic             conflict
+    output logic             conflict,
+    output logic [NUM_CTX-1:0] zeroed  // cleared since the last staging write
 );
 
   localparam int unsigned ZEROIZE_CYCLES = 128;
@@ -58,6 +59,7 @@ module tb_engine_model
       rd_valid_1 <= 1'b0;
       conflict <= 1'b0;
       last_ctx <= 1'b1;
+      zeroed <= '0;
       for (int c = 0; c < NUM_CTX; c++) zero_left[c] = 0;
     end else begin
       eng.start <= 1'b0;
@@ -67,6 +69,7 @@ module tb_engine_model
       // STAGING WRITES
       if (eng.st_wr_valid) begin
         if (eng.busy && eng.run_ctx == eng.st_wr_ctx) conflict <= 1'b1;
+        zeroed[eng.st_wr_ctx] <= 1'b0;
         for (int k = 0; k < CTX_BANKS; k++)
         if (eng.st_wr_mask[k]) mem[eng.st_wr_ctx][eng.st_wr_addr+k] = eng.st_wr_data[k];
       end
@@ -92,6 +95,7 @@ module tb_engine_model
           if (zero_left[c] == 0) begin
             for (int a = 0; a < CTX_WORDS; a++) mem[c][a] = '0;
             eng.zeroize_done[c] <= 1'b1;
+            zeroed[c] <= 1'b1;
           end
         end
       end

@@ -9,6 +9,17 @@ module tb_dma;
 
   always #5 clk = ~clk;
 
+  // Cycle watchdog: every case ends far sooner, so reaching it means a hang
+  localparam longint WATCHDOG_CYCLES = 2_000_000;
+  longint watchdog_count = 0;
+  always @(posedge clk) begin
+    watchdog_count <= watchdog_count + 1;
+    if (watchdog_count == WATCHDOG_CYCLES) begin
+      $display("TEST dma_%s FAIL watchdog, no finish after %0d cycles", case_name, WATCHDOG_CYCLES);
+      $finish;
+    end
+  end
+
   dma_axi_if axi (.clk(clk));
   msl_dma_rd_if desc_rd ();
   msl_dma_rd_if stage_rd ();

@@ -14,6 +14,17 @@ module tb_entropy;
 
   always #5 clk = ~clk;
 
+  // Cycle watchdog: the run ends far sooner, so reaching it means a hang
+  localparam longint WATCHDOG_CYCLES = 1_000_000;
+  longint watchdog_count = 0;
+  always @(posedge clk) begin
+    watchdog_count <= watchdog_count + 1;
+    if (watchdog_count == WATCHDOG_CYCLES) begin
+      $display("TEST entropy_watchdog FAIL no finish after %0d cycles", WATCHDOG_CYCLES);
+      $finish;
+    end
+  end
+
   msl_stream_if #(.DATA_BITS(64)) out ();
 
   msl_entropy dut (

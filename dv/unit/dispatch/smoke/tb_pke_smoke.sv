@@ -26,6 +26,15 @@ module tb_pke_smoke #(
   always #1 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Cycle watchdog: the run ends far sooner, so reaching it means a hang
+  localparam longint WATCHDOG_CYCLES = 2_000_000;
+  always @(posedge clk) begin
+    if (cycle == WATCHDOG_CYCLES) begin
+      $display("TEST pke_smoke_watchdog FAIL no finish after %0d cycles", WATCHDOG_CYCLES);
+      $finish;
+    end
+  end
+
   // DUT PORTS
   logic s_axil_awvalid;
   logic s_axil_awready;
