@@ -592,8 +592,11 @@ order, and an eligible queue keeps the grant for up to ``WEIGHT`` fetches in a
 row.
 
 Jobs are dispatched in fetch order to the engine context that will start
-soonest. Jobs of one queue may finish out of order, but their completions are
-written in ring order.
+soonest. The start time of an engine is its running program's remaining cycles
+plus the program lengths of the jobs already waiting on it. When the soonest
+engine has no free context, the next job waits for one there rather than
+taking a free context behind a longer job. Jobs of one queue may finish out of
+order, but their completions are written in ring order.
 
 Interrupts
 ----------

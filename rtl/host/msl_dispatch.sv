@@ -23,8 +23,8 @@ module msl_dispatch
   localparam int unsigned NUM_END_SOURCES = NUM_CONTEXTS + 2;
   localparam int unsigned END_STAGE = NUM_CONTEXTS;
   localparam int unsigned END_DECODE = NUM_CONTEXTS + 1;
-  localparam logic [REMAINING_BITS-1:0] COST_MAX = '1;
-  localparam logic [REMAINING_BITS-1:0] COST_QUEUED = COST_MAX - 1'b1;
+  localparam logic [REMAINING_BITS-1:0] COST_SATURATED = '1;
+  localparam logic [REMAINING_BITS:0] COST_FULL = '1;  // lowest bit: no free context
 
   if ((NUM_ENGINES < 1) || (NUM_ENGINES > MAX_ENGINES)) begin : g_bad_engines
     $error("NUM_ENGINES must be 1 to MAX_ENGINES");
@@ -116,7 +116,8 @@ module msl_dispatch
   ctx_addr_t unl_rd_addr;
 
   // CONTEXT CHOICE
-  logic [REMAINING_BITS-1:0] cost_q[NUM_ENGINES];
+  logic [REMAINING_BITS:0] cost_q[NUM_ENGINES];
+  logic [REMAINING_BITS:0] queued_q[NUM_ENGINES];
   logic [NUM_ENGINES-1:0] pick_ctx_q;
   logic choice_valid_q;
   ctx_index_t choice_ctx_q;
@@ -227,26 +228,57 @@ module msl_dispatch
 
   // CONTEXT CHOICE
   // Each engine is scored by when a new job could start on it: zero when it
-  // is idle, its remaining cycles when it runs, and last when its other
-  // context already holds a job waiting to start.
+  // is idle, its remaining cycles when it runs, and the program length of a
+  // job already waiting in its other context on top of that. An engine with
+  // no free context is scored the same way, and when it wins the head job
+  // waits for it rather than starting later behind a longer job elsewhere.
+  // Ties go to an engine with a free context, then to the lower index.
+  function automatic logic [REMAINING_BITS-1:0] program_length(input opcode_e op,
+                                                               input size_e size);
+    logic [REMAINING_BITS-1:0] length;
+    length = '0;
+    for (int p = 0; p < msl_ucode_pkg::NUM_PROGRAMS; p++) begin
+      if ((msl_ucode_pkg::UCODE_PROGRAMS[p].op == op) && (msl_ucode_pkg::UCODE_PROGRAMS[p].size == size))
+        length = msl_ucode_pkg::UCODE_PROGRAMS[p].length;
+    end
+    return length;
+  endfunction
+
+  // Program cycles of the jobs waiting on each engine, one stage ahead of the score
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int e = 0; e < NUM_ENGINES; e++) cost_q[e] <= COST_MAX;
+      for (int e = 0; e < NUM_ENGINES; e++) queued_q[e] <= '0;
+    end else begin
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        logic [REMAINING_BITS:0] queued;
+        queued = '0;
+        for (int c = 0; c < NUM_CTX; c++) begin
+          if (ctx_waiting[NUM_CTX*e+c])
+            queued = queued + {1'b0, program_length(
+              ctx_job[NUM_CTX*e+c].op, ctx_job[NUM_CTX*e+c].size
+            )};
+        end
+        queued_q[e] <= queued;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int e = 0; e < NUM_ENGINES; e++) cost_q[e] <= COST_FULL;
       pick_ctx_q <= '0;
     end else begin
       for (int e = 0; e < NUM_ENGINES; e++) begin
-        logic has_free;
-        logic pick;
-        logic other_waiting;
+        logic                      has_free;
+        logic                      pick;
+        logic [REMAINING_BITS+1:0] start_at;
         has_free = ctx_free[NUM_CTX*e] || ctx_free[NUM_CTX*e+1];
         pick = !ctx_free[NUM_CTX*e];
-        other_waiting = pick ? ctx_waiting[NUM_CTX*e] : ctx_waiting[NUM_CTX*e+1];
+        start_at = {1'b0, queued_q[e]} + (eng_busy[e] ? (REMAINING_BITS + 2)'(eng_remaining[e]) : '0);
         pick_ctx_q[e] <= pick;
-        if (!has_free) cost_q[e] <= COST_MAX;
-        else if (other_waiting) cost_q[e] <= COST_QUEUED;
-        else if (eng_busy[e])
-          cost_q[e] <= (eng_remaining[e] < COST_QUEUED) ? eng_remaining[e] : COST_QUEUED - 1'b1;
-        else cost_q[e] <= '0;
+        if ((start_at[REMAINING_BITS+1:REMAINING_BITS] != '0) || (start_at[REMAINING_BITS-1:0] == COST_SATURATED))
+          cost_q[e] <= {COST_SATURATED, !has_free};
+        else cost_q[e] <= {start_at[REMAINING_BITS-1:0], !has_free};
       end
     end
   end
@@ -258,8 +290,8 @@ module msl_dispatch
       choice_valid_q <= 1'b0;
       choice_ctx_q   <= '0;
     end else begin
-      logic    [REMAINING_BITS-1:0] best_cost  [NUM_ENGINES];
-      engine_t                      best_engine[NUM_ENGINES];
+      logic    [REMAINING_BITS:0] best_cost  [NUM_ENGINES];
+      engine_t                    best_engine[NUM_ENGINES];
       for (int e = 0; e < NUM_ENGINES; e++) begin
         best_cost[e]   = cost_q[e];
         best_engine[e] = engine_t'(e);
@@ -272,7 +304,7 @@ module msl_dispatch
           end
         end
       end
-      choice_valid_q <= (best_cost[0] != COST_MAX);
+      choice_valid_q <= !best_cost[0][0];
       choice_ctx_q   <= {best_engine[0], 1'b0};
       for (int e = 0; e < NUM_ENGINES; e++) begin
         if (best_engine[0] == engine_t'(e)) choice_ctx_q[0] <= pick_ctx_q[e];
@@ -280,7 +312,7 @@ module msl_dispatch
     end
   end
 
-  // The choice lags the context state by two cycles, so a new assignment
+  // The choice lags the context state by three cycles, so a new assignment
   // waits until the last one is seen in it.
   always_ff @(posedge clk) begin
     if (!rst_n) assign_guard <= '0;

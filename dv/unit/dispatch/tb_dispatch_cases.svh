@@ -408,6 +408,36 @@
     end_case("dispatch_assignment");
   endtask
 
+  // A LONG JOB ON ONE ENGINE
+  // Engine 0 runs a long job, the others run medium jobs with one waiting
+  // behind each. The next job must wait for a medium engine instead of
+  // taking the free context behind the long job.
+  task automatic case_long_job();
+    axi_id_t ids[$];
+    logic timed_out;
+    begin_case();
+    reset_all();
+    rd_ids.delete();
+    put_field(OPERAND_BASE, e_with(8'h00, 8'hFF));
+    put_field(OPERAND_BASE + 32, D_VALUE);
+    put_field(OPERAND_BASE + 64, e_with(8'h00, 8'd100));
+    put_field(OPERAND_BASE + 96, D_VALUE);
+    for (int j = 0; j < 8; j++) end_count[j] = 0;
+    submit(0, 1, sign_desc(OPERAND_BASE, RESULT_BASE, 1'b0, 0));
+    for (int j = 1; j < 8; j++) submit(job_t'(j), 2, sign_desc(OPERAND_BASE + 64, RESULT_BASE + 64 * j, 1'b0, 0));
+    for (int j = 1; j < 8; j++) begin
+      wait_end(job_t'(j), timed_out);
+      expect_status(end_status_of[j], STS_SUCCESS, $sformatf("medium job %0d", j));
+      check(get_field(RESULT_BASE + 64 * j + 32) == e_with(8'h00, 8'd100), $sformatf("medium job %0d s", j));
+    end
+    check(end_count[0] == 0, "long job ended before the medium jobs");
+    for (int i = 0; i < rd_ids.size(); i += 2) ids.push_back(rd_ids[i]);
+    check(ids.size() == 8 && ids[7] != axi_id_t'(2), $sformatf("medium job staged behind the long job: %p", ids));
+    wait_end(0, timed_out);
+    expect_status(end_status_of[0], STS_SUCCESS, "long job");
+    end_case("dispatch_long_job");
+  endtask
+
   // FUNCTION RESET AT EACH DISPATCHER STAGE
   // A job of function 3 is caught running on each engine, staged and waiting
   // to start, and queued for a context, among jobs of function 4. Then a PF
@@ -775,6 +805,8 @@
       if (only == "" || only == "early_end") case_early_end();
       if (only == "" || only == "sign_beside_sweep") case_sign_beside_sweep();
       if (only == "" || only == "assignment") case_assignment();
+      if (NUM_ENGINES == 4 && (only == "" || only == "long_job")) case_long_job();
+      if (NUM_ENGINES != 4) $display("dispatch_long_job not run: it places jobs on four engines");
       if (only == "" || only == "function_reset") case_function_reset();
       if (only == "" || only == "flr_every_stage") case_flr_every_stage();
       if (only == "" || only == "tamper") case_tamper();

@@ -11,6 +11,7 @@ module tb_engine_model
 
   localparam int unsigned ZEROIZE_CYCLES = 128;
   localparam int unsigned RUN_BASE = 200;
+  localparam int unsigned LONG_RUN = 200_000;  // length byte FF, standing in for an RSA job
 
   logic [63:0] mem[NUM_CTX][CTX_WORDS];
   int zero_left[NUM_CTX];
@@ -124,7 +125,8 @@ module tb_engine_model
             eng.start_ctx <= c;
             eng.busy <= 1'b1;
             eng.run_ctx <= c;
-            eng.remaining <= REMAINING_BITS'(RUN_BASE + 64 * int'(mem[c][EC_IN_BASE][15:8]));
+            if (mem[c][EC_IN_BASE][15:8] == 8'hFF) eng.remaining <= REMAINING_BITS'(LONG_RUN);
+            else eng.remaining <= REMAINING_BITS'(RUN_BASE + 64 * int'(mem[c][EC_IN_BASE][15:8]));
             last_ctx <= c;
             break;
           end
