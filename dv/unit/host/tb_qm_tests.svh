@@ -295,6 +295,39 @@ task automatic test_flr_entry_reuse();
   verdict("qm_flr_entry_reuse");
 endtask
 
+// FLR WITH COMPLETION WRITES AWAITING THEIR RESPONSES
+// The reset is acked at once. The late responses of function 1 raise no
+// interrupt and free their entries, and function 2 completes as usual.
+task automatic test_flr_cpl_in_flight();
+  int start_cycle;
+  bit in_flight;
+  reset_dut();
+  write_latency = 400;
+  setup_queue(1, 1, 4, 1, 4);
+  setup_queue(2, 2, 4, 1, 4);
+  submit(1, 3);
+  submit(2, 3);
+  start_cycle = cycle;
+  in_flight   = 1'b0;
+  while (!in_flight && cycle - start_cycle < 2000) begin
+    @(negedge clk);
+    foreach (write_rsp_wait[i]) if (queue_of_cq(write_rsp_wait[i].addr) == 1) in_flight = 1'b1;
+  end
+  check(in_flight, "no completion of function 1 awaiting its response");
+  function_reset(1, 1'b0, 1'b1, 10);
+  drain("completions beside the reset");
+  check(written[2] == 3, $sformatf("%0d of 3 completions of function 2", written[2]));
+  check(qcfg.idle[1], "IDLE of the reset queue after its late responses");
+  write_latency = 12;
+  written[1] = 0;
+  ring_reset_queue(1);
+  qcfg.enable[1] = 1'b1;
+  submit(1, 4);
+  drain("queue after the reset");
+  check(written[1] == 4, $sformatf("%0d of 4 completions after the reset", written[1]));
+  verdict("qm_flr_cpl_in_flight");
+endtask
+
 // PF FLR DROPS EVERY FUNCTION
 task automatic test_pf_flr();
   reset_dut();
@@ -442,6 +475,7 @@ task automatic run_tests();
   test_flr(1'b1, "qm_flr_voided_reads");
   test_flr_entry_reuse();
   test_pf_flr();
+  test_flr_cpl_in_flight();
   test_func_disable();
   test_backpressure();
 endtask

@@ -680,6 +680,39 @@ module tb_regs;
     verdict("regs_function_reset");
   endtask
 
+  // FLR IN THE FIRST CYCLE AFTER RESET
+  // Two functions ask together in the cycle rst_n rises. Each is served once,
+  // in function order, and each flr_done comes within the specified 2,000 cycles.
+  task automatic test_flr_at_reset_end();
+    int cycles;
+    int done_at[2];
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    served.delete();
+    for (int f = 0; f < NUM_FUNCS; f++) flr_done_count[f] = 0;
+    rst_n   = 1'b1;
+    flr_req = (64'd1 << 12) | (64'd1 << 7);
+    @(negedge clk);
+    flr_req  = '0;
+    cycles   = 1;
+    done_at  = '{0, 0};
+    while ((done_at[0] == 0 || done_at[1] == 0) && cycles < 4000) begin
+      @(negedge clk);
+      cycles++;
+      if (flr_done_count[7] != 0 && done_at[0] == 0) done_at[0] = cycles;
+      if (flr_done_count[12] != 0 && done_at[1] == 0) done_at[1] = cycles;
+    end
+    wait_reset_idle();
+    check(served.size() == 2 && served[0].func == 7 && served[1].func == 12 && served[0].flr && served[1].flr,
+          $sformatf("%0d requests served after reset", served.size()));
+    check(flr_done_count[7] == 1 && flr_done_count[12] == 1, "flr_done pulses after reset");
+    check(done_at[0] != 0 && done_at[0] <= 2000 && done_at[1] != 0 && done_at[1] <= 2000, $sformatf(
+          "flr_done after %0d and %0d cycles", done_at[0], done_at[1]));
+    check(qcfg.func_enable == '1, "fetch enables after the resets");
+    verdict("regs_flr_at_reset_end");
+  endtask
+
   initial begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
       slot_type[s] = KEY_NONE;
@@ -691,6 +724,7 @@ module tb_regs;
     test_access_rules();
     test_channels();
     test_function_reset();
+    test_flr_at_reset_end();
     $finish;
   end
 
