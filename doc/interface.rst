@@ -667,6 +667,13 @@ written with no result), every engine aborts, and every context and key slot
 is zeroized. While ``tamper`` is high, KEY_LOAD and jobs with ``KEY_IN_SLOT``
 end TAMPER at decode. Inline-key jobs run as usual.
 
+A job is in flight from the fetch decision until its completion is taken for
+writing. A job whose descriptor is still being read when ``tamper`` rises ends
+TAMPER without being decoded. A job that has ended but whose completion is not
+yet being written has its status changed to TAMPER, and any result bytes it
+wrote must be treated as invalid. A completion whose write has started keeps
+its status.
+
 Requests that meet
 ------------------
 
@@ -697,6 +704,7 @@ Requests that meet
      - A completion whose write was issued is finished and its response
        awaited, but raises no interrupt
    * - Tamper and any job
-     - Job ends TAMPER, except jobs dropped by an FLR
+     - Job ends TAMPER, except jobs dropped by an FLR and jobs whose
+       completion write has started
    * - Completion write error and younger jobs of the queue
      - They retire without completions and are counted in ``DROPPED``

@@ -216,7 +216,7 @@ module msl_dispatch_decode
       if (tamper_rise && (state != D_IDLE)) tamper_hit <= 1'b1;
       case (state)
         D_IDLE: begin
-          tamper_hit <= 1'b0;
+          tamper_hit <= tamper_rise;
           if (job_valid && job_ready) begin
             desc  <= job_desc;
             tag   <= job_tag;

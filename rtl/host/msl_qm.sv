@@ -5,6 +5,7 @@ module msl_qm
     input logic clk,
     input logic rst_n,
     input logic scrub_done,
+    input logic tamper,
 
     msl_qcfg_if.qm       qcfg,
     msl_fnrst_if.sink    fnrst,
@@ -41,6 +42,7 @@ module msl_qm
   status_e                    entry_status      [  NUM_JOBS];
   logic      [          31:0] entry_tag         [  NUM_JOBS];
   logic      [  NUM_JOBS-1:0] entry_dropped;
+  logic      [  NUM_JOBS-1:0] entry_tamper;
   logic                       ready_any;
   job_t                       ready_entry;
 
@@ -79,10 +81,21 @@ module msl_qm
   logic                       irq_set_valid;
   queue_t                     irq_set_queue;
 
+  // TAMPER
+  logic                       tamper_q;
+  logic                       tamper_rise;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) tamper_q <= 1'b0;
+    else tamper_q <= tamper;
+  end
+
+  assign tamper_rise = tamper && !tamper_q;
+
   // FUNCTION RESET
-  logic                       reset_seen;
-  logic                       drop_valid;
-  logic                       reset_flr;
+  logic reset_seen;
+  logic drop_valid;
+  logic reset_flr;
 
   assign drop_valid = fnrst.valid && !reset_seen;
   assign reset_flr  = fnrst.valid && fnrst.flr;
@@ -190,12 +203,14 @@ module msl_qm
       .drop_func           (fnrst.func),
       .drop_all            (fnrst.all),
       .reset_active        (fnrst.valid),
+      .tamper_rise         (tamper_rise),
       .entry_queue         (entry_queue),
       .entry_func          (entry_func),
       .entry_slot          (entry_slot),
       .entry_status        (entry_status),
       .entry_tag           (entry_tag),
-      .entry_dropped       (entry_dropped)
+      .entry_dropped       (entry_dropped),
+      .entry_tamper        (entry_tamper)
   );
 
   assign job.end_ready = 1'b1;
@@ -265,6 +280,7 @@ module msl_qm
       .entry_func       (entry_func),
       .entry_slot       (entry_slot),
       .entry_dropped    (entry_dropped),
+      .entry_tamper     (entry_tamper),
       .sq_base          (qcfg.sq_base),
       .fetch_skip_valid (fetch_skip_valid),
       .fetch_start_valid(fetch_start_valid),

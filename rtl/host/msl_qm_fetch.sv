@@ -15,6 +15,7 @@ module msl_qm_fetch
     input func_t                    entry_func   [  NUM_JOBS],
     input ring_idx_t                entry_slot   [  NUM_JOBS],
     input logic      [NUM_JOBS-1:0] entry_dropped,
+    input logic      [NUM_JOBS-1:0] entry_tamper,
     input addr_t                    sq_base      [NUM_QUEUES],
 
     // TABLE EVENTS
@@ -181,7 +182,7 @@ module msl_qm_fetch
   assign out_in_reset   = reset_valid && (reset_all || (reset_func == out_func));
 
   // A job of a function in reset is withdrawn so the dispatcher never sees it
-  assign job_valid      = out_full && !out_in_reset;
+  assign job_valid      = out_full && !out_in_reset && !entry_tamper[out_entry];
   assign job_tag        = out_entry;
   assign job_queue      = out_queue;
   assign job_func       = out_func;
@@ -194,9 +195,9 @@ module msl_qm_fetch
       out_full <= 1'b0;
     end else if (drop_valid && out_in_reset) begin
       out_full <= 1'b0;
-    end else if (dispatch_valid) begin
+    end else if (dispatch_valid || (out_full && entry_tamper[out_entry])) begin
       out_full <= 1'b0;
-    end else if (last_beat && !discard && !fetch_end_error) begin
+    end else if (last_beat && !discard && !fetch_end_error && !entry_tamper[entry]) begin
       out_full <= 1'b1;
     end
   end

@@ -50,13 +50,17 @@ module msl_qm_table
     input logic  drop_all,
     input logic  reset_active, // dead entries wait for its end
 
+    // TAMPER
+    input logic tamper_rise,
+
     // ENTRY FIELDS
-    output queue_t                   entry_queue  [NUM_JOBS],
-    output func_t                    entry_func   [NUM_JOBS],
-    output ring_idx_t                entry_slot   [NUM_JOBS],
-    output status_e                  entry_status [NUM_JOBS],
-    output logic      [        31:0] entry_tag    [NUM_JOBS],
-    output logic      [NUM_JOBS-1:0] entry_dropped
+    output queue_t entry_queue[NUM_JOBS],
+    output func_t entry_func[NUM_JOBS],
+    output ring_idx_t entry_slot[NUM_JOBS],
+    output status_e entry_status[NUM_JOBS],
+    output logic [31:0] entry_tag[NUM_JOBS],
+    output logic [NUM_JOBS-1:0] entry_dropped,
+    output logic [NUM_JOBS-1:0] entry_tamper  // tamper rose before the dispatcher took it
 );
 
   typedef enum logic [2:0] {
@@ -141,9 +145,10 @@ module msl_qm_table
       if (fetch_start_valid && fetch_start_entry == job_t'(e)) next_state = ST_FETCH;
       if (fetch_end_valid && fetch_end_entry == job_t'(e)) begin
         if (entry_dropped[e]) next_state = ST_DEAD;
-        else if (fetch_end_error) next_state = ST_DONE;
+        else if (fetch_end_error || entry_tamper[e]) next_state = ST_DONE;
         else next_state = ST_DISPATCH;
       end
+      if (state[e] == ST_DISPATCH && entry_tamper[e]) next_state = ST_DONE;
       if (dispatch_valid && dispatch_entry == job_t'(e)) next_state = ST_RUN;
       if (end_valid && end_entry == job_t'(e) && state[e] == ST_RUN) next_state = ST_DONE;
       if (write_take_valid && write_take_entry == job_t'(e)) next_state = ST_WRITE;
@@ -191,12 +196,33 @@ module msl_qm_table
       end
     end
 
+    // A job not yet taken by the dispatcher when tamper rises ends TAMPER here
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        entry_tamper[e] <= 1'b0;
+      end else if (hit_alloc) begin
+        entry_tamper[e] <= tamper_rise;
+      end else if (tamper_rise && ((state[e] == ST_QUEUED) || (state[e] == ST_FETCH) ||
+                                   (state[e] == ST_DISPATCH))) begin
+        entry_tamper[e] <= 1'b1;
+      end else if (next_state == ST_FREE) begin
+        entry_tamper[e] <= 1'b0;
+      end
+    end
+
+    // A completion not yet taken for writing when tamper rises says TAMPER
     always_ff @(posedge clk) begin
       if (fetch_end_valid && fetch_end_entry == job_t'(e)) begin
         entry_tag[e]    <= fetch_end_error ? '0 : fetch_end_tag;
-        entry_status[e] <= STS_DESC_ERROR;
+        entry_status[e] <= (entry_tamper[e] && !fetch_end_error) ? STS_TAMPER : STS_DESC_ERROR;
+      end else if (state[e] == ST_DISPATCH && entry_tamper[e]) begin
+        entry_status[e] <= STS_TAMPER;
+      end else if (tamper_rise && end_valid && end_entry == job_t'(e)) begin
+        entry_status[e] <= STS_TAMPER;
       end else if (end_valid && end_entry == job_t'(e)) begin
         entry_status[e] <= end_status;
+      end else if (tamper_rise && (state[e] == ST_DONE) && (entry_status[e] != STS_DESC_ERROR)) begin
+        entry_status[e] <= STS_TAMPER;
       end
     end
   end

@@ -154,6 +154,7 @@ module msl_pke
       .clk       (clk),
       .rst_n     (rst_n),
       .scrub_done(scrub_done),
+      .tamper    (tamper),
       .qcfg      (qcfg),
       .fnrst     (fnrst_qm),
       .desc_rd   (desc_rd),

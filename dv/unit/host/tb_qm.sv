@@ -20,10 +20,13 @@ module tb_qm;
   queue_t irq_queue;
   func_t  irq_func;
 
+  logic tamper = 1'b0;
+
   msl_qm dut (
       .clk       (clk),
       .rst_n     (rst_n),
       .scrub_done(scrub_done),
+      .tamper    (tamper),
       .qcfg      (qcfg),
       .fnrst     (fnrst),
       .desc_rd   (desc_rd),
@@ -588,6 +591,7 @@ module tb_qm;
   task automatic reset_dut();
     @(negedge clk);
     rst_n = 1'b0;
+    tamper = 1'b0;
     fnrst.valid = 1'b0;
     fnrst.func = '0;
     fnrst.all = 1'b0;

@@ -328,6 +328,38 @@ task automatic test_flr_cpl_in_flight();
   verdict("qm_flr_cpl_in_flight");
 endtask
 
+// TAMPER WITH A DESCRIPTOR READ OUTSTANDING
+// Both jobs of the queue are in flight from the fetch decision, so both end
+// TAMPER with their descriptor tags and neither reaches the dispatcher.
+task automatic test_tamper_in_fetch();
+  int start_cycle;
+  int dispatched_before;
+  reset_dut();
+  read_latency = 600;
+  setup_queue(1, 1, 4, 1, 4);
+  submit(1, 2);
+  start_cycle = cycle;
+  while (reads.size() == 0 && cycle - start_cycle < 2000) @(negedge clk);
+  wait_cycles(50);
+  check(reads.size() != 0, "descriptor read not outstanding");
+  dispatched_before = dispatched_total;
+  tamper = 1'b1;
+  foreach (pending_cpl[1][i]) begin
+    pending_cpl[1][i].status = STS_TAMPER;
+    ended[pending_cpl[1][i].tag] = 1'b1;
+  end
+  pending_disp[1].delete();
+  drain("jobs met by tamper in fetch");
+  check(written[1] == 2, $sformatf("%0d of 2 completions after tamper", written[1]));
+  check(dispatched_total == dispatched_before, "job met by tamper in fetch reached the dispatcher");
+  tamper = 1'b0;
+  read_latency = 20;
+  submit(1, 3);
+  drain("queue after tamper");
+  check(written[1] == 5, $sformatf("%0d of 5 completions after tamper fell", written[1]));
+  verdict("qm_tamper_in_fetch");
+endtask
+
 // PF FLR DROPS EVERY FUNCTION
 task automatic test_pf_flr();
   reset_dut();
@@ -476,6 +508,7 @@ task automatic run_tests();
   test_flr_entry_reuse();
   test_pf_flr();
   test_flr_cpl_in_flight();
+  test_tamper_in_fetch();
   test_func_disable();
   test_backpressure();
 endtask
