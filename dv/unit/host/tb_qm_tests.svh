@@ -360,6 +360,34 @@ task automatic test_tamper_in_fetch();
   verdict("qm_tamper_in_fetch");
 endtask
 
+// TAMPER WITH A COMPLETION WAITING TO BE WRITTEN
+// The writer holds one completion at its request, the other job has ended
+// and waits. Tamper changes only the waiting one to TAMPER.
+task automatic test_tamper_before_write();
+  int taken_queue;
+  int other_queue;
+  reset_dut();
+  write_ready_pct = 0;
+  setup_queue(1, 1, 4, 1, 4);
+  setup_queue(2, 2, 4, 1, 4);
+  submit(1, 1);
+  submit(2, 1);
+  wait_cycles(600);
+  check(running.size() == 0, "jobs still running before tamper");
+  check(int'(dut.u_cpl.state) != 0, "no completion held at the writer");
+  taken_queue = int'(dut.u_cpl.queue);
+  other_queue = (taken_queue == 1) ? 2 : 1;
+  @(negedge clk);
+  tamper = 1'b1;
+  foreach (pending_cpl[other_queue][i]) pending_cpl[other_queue][i].status = STS_TAMPER;
+  wait_cycles(5);
+  write_ready_pct = 70;
+  drain("completions around tamper");
+  check(written[1] == 1 && written[2] == 1, "completions around tamper");
+  tamper = 1'b0;
+  verdict("qm_tamper_before_write");
+endtask
+
 // PF FLR DROPS EVERY FUNCTION
 task automatic test_pf_flr();
   reset_dut();
@@ -509,6 +537,7 @@ task automatic run_tests();
   test_pf_flr();
   test_flr_cpl_in_flight();
   test_tamper_in_fetch();
+  test_tamper_before_write();
   test_func_disable();
   test_backpressure();
 endtask
