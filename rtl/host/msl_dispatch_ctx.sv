@@ -79,6 +79,7 @@ module msl_dispatch_ctx
   logic           drop_now;
   logic           in_flight;
   logic           stop;
+  logic           writes_dropped;
 
   assign drop_now = fn_active && (fn_all || (fn_func == job.func)) && end_needed;
   assign in_flight = end_needed && (state != C_END) && (state != C_FREE);
@@ -173,12 +174,12 @@ module msl_dispatch_ctx
 
         C_WAIT_RSP: begin
           if (wr_rsp && wr_rsp_err && !tamper_seen && !tamper_rise) status <= STS_DMA_ERROR;
-          if ((wr_pending == '0) && !wr_issue) state <= C_ZERO;
+          if (((wr_pending == '0) || writes_dropped) && !wr_issue) state <= C_ZERO;
         end
 
         C_HOLD: begin
           if (eng_running && !abort_sent) abort_sent <= 1'b1;
-          if (!id_busy && (wr_pending == '0) && !eng_running) state <= C_ZERO;
+          if (!id_busy && ((wr_pending == '0) || writes_dropped) && !eng_running) state <= C_ZERO;
         end
 
         default: state <= C_ZERO;
@@ -186,9 +187,14 @@ module msl_dispatch_ctx
     end
   end
 
-  // Write requests issued and not yet answered
+  // Write requests issued and not yet answered. The DMA keeps the responses
+  // of a function being reset and waits for them itself before it acks, so a
+  // dropped job does not wait for them here.
+  assign writes_dropped = dropped || drop_now;
+
   always_ff @(posedge clk) begin
     if (!rst_n) wr_pending <= '0;
+    else if (state == C_FREE) wr_pending <= '0;
     else if (wr_issue && !wr_rsp) wr_pending <= wr_pending + 4'd1;
     else if (!wr_issue && wr_rsp && (wr_pending != '0)) wr_pending <= wr_pending - 4'd1;
   end

@@ -259,12 +259,15 @@ module tb_dispatch #(
     logic [63:0] addr;
     int words;
     int got;
+    func_t func;
   } wreq_t;
 
+  // Like the DMA, the model keeps the responses of a function being reset
   typedef struct {
     axi_id_t id;
     logic err;
     longint due;
+    func_t func;
   } wrsp_t;
 
   wreq_t wr_open[$];
@@ -295,6 +298,7 @@ module tb_dispatch #(
         r.addr = unload_wr.req_addr;
         r.words = (int'(unload_wr.req_bytes) + 7) / 8;
         r.got = 0;
+        r.func = unload_wr.req_func;
         wr_open.push_back(r);
         wr_requests++;
         wr_ids.push_back(unload_wr.req_id);
@@ -308,6 +312,7 @@ module tb_dispatch #(
           s.id  = wr_open[0].id;
           s.err = (wr_open[0].addr >= wr_err_lo) && (wr_open[0].addr <= wr_err_hi);
           s.due = cycle + wr_latency;
+          s.func = wr_open[0].func;
           wr_rsp.push_back(s);
           void'(wr_open.pop_front());
         end
@@ -315,6 +320,9 @@ module tb_dispatch #(
       if (unload_wr.rsp_valid && unload_wr.rsp_ready) begin
         void'(wr_rsp.pop_front());
         unload_wr.rsp_valid <= 1'b0;
+      end else if (!unload_wr.rsp_valid && wr_rsp.size() > 0 && wr_rsp[0].due <= cycle &&
+                   fn_dispatch.valid && (fn_dispatch.all || fn_dispatch.func == wr_rsp[0].func)) begin
+        void'(wr_rsp.pop_front());
       end else if (!unload_wr.rsp_valid && wr_rsp.size() > 0 && wr_rsp[0].due <= cycle) begin
         unload_wr.rsp_valid <= 1'b1;
         unload_wr.rsp_id <= wr_rsp[0].id;
