@@ -699,7 +699,9 @@ Requests that meet
      - Job dropped, no completion, outstanding reads voided
    * - FLR of f and a KEY_LOAD with f in its target mask
      - Load cancelled, slot empty, job dropped if it belongs to f, else
-       KEY_REVOKED
+       KEY_REVOKED. A load whose slot has already turned VALID has
+       succeeded; the FLR then clears the slot and the KEY_LOAD keeps its
+       SUCCESS status
    * - FLR of f and the completion write of f's job
      - A completion whose write was issued is finished and its response
        awaited, but raises no interrupt
