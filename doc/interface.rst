@@ -723,8 +723,11 @@ order, and an eligible queue keeps the grant for up to ``WEIGHT`` fetches in a
 row.
 
 Jobs are dispatched in fetch order to the engine context that will start
-soonest. Jobs of one queue may finish out of order, but their completions are
-written in ring order.
+soonest. The start time of an engine is its running program's remaining cycles
+plus the program lengths of the jobs already waiting on it. When the soonest
+engine has no free context, the next job waits for one there rather than
+taking a free context behind a longer job. Jobs of one queue may finish out of
+order, but their completions are written in ring order.
 
 Interrupts
 ----------
@@ -795,6 +798,13 @@ written with no result), every engine aborts, and every context and key slot
 is zeroized. While ``tamper`` is high, KEY_LOAD and jobs with ``KEY_IN_SLOT``
 end TAMPER at decode. Inline-key jobs run as usual.
 
+A job is in flight from the fetch decision until its completion is taken for
+writing. A job whose descriptor is still being read when ``tamper`` rises ends
+TAMPER without being decoded. A job that has ended but whose completion is not
+yet being written has its status changed to TAMPER, and any result bytes it
+wrote must be treated as invalid. A completion whose write has started keeps
+its status.
+
 Requests that meet
 ------------------
 
@@ -820,12 +830,15 @@ Requests that meet
      - Job dropped, no completion, outstanding reads voided
    * - FLR of f and a KEY_LOAD with f in its target mask
      - Load cancelled, slot empty, job dropped if it belongs to f, else
-       KEY_REVOKED
+       KEY_REVOKED. A load whose slot has already turned VALID has
+       succeeded; the FLR then clears the slot and the KEY_LOAD keeps its
+       SUCCESS status
    * - FLR of f and the completion write of f's job
      - A completion whose write was issued is finished and its response
        awaited, but raises no interrupt
    * - Tamper and any job
-     - Job ends TAMPER, except jobs dropped by an FLR
+     - Job ends TAMPER, except jobs dropped by an FLR and jobs whose
+       completion write has started
    * - Completion write error and younger jobs of the queue
      - They retire without completions and are counted in ``DROPPED``
 

@@ -73,7 +73,28 @@ module tb_dispatch #(
       .scrub_done   (key_scrub_done)
   );
 
+  // A second key store with the bench as its only client, for request
+  // timing that the stager never produces
+  msl_key_if solo_key ();
+  msl_fnrst_if solo_fn ();
+  logic solo_busy;
+  logic solo_scrub_done;
+
+  msl_keystore u_keystore_solo (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tamper       (tamper),
+      .key          (solo_key),
+      .fnrst        (solo_fn),
+      .key_cmd_valid(1'b0),
+      .key_cmd_all  (1'b0),
+      .key_cmd_slot ('0),
+      .key_busy     (solo_busy),
+      .scrub_done   (solo_scrub_done)
+  );
+
   logic [NUM_ENGINES-1:0] eng_busy_view;
+  logic [NUM_ENGINES-1:0][NUM_CTX-1:0] ctx_zeroed;
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
     assign eng_busy_view[e] = eng[e].busy;
@@ -82,7 +103,8 @@ module tb_dispatch #(
         .clk     (clk),
         .rst_n   (rst_n),
         .eng     (eng[e]),
-        .conflict(conflict[e])
+        .conflict(conflict[e]),
+        .zeroed  (ctx_zeroed[e])
     );
   end
 
@@ -107,6 +129,10 @@ module tb_dispatch #(
     if (!entropy_up || entropy_count != entropy_seen) entropy_up <= ($urandom_range(2) != 0);
     entropy_seen <= entropy_count;
   end
+
+  // KEY LOAD PORT USE
+  longint ld_cycles = 0;
+  always @(posedge clk) if (rst_n && key.ld_valid) ld_cycles <= ld_cycles + 1;
 
   // ENGINE USE
   longint engine_busy_cycles = 0;
@@ -233,12 +259,15 @@ module tb_dispatch #(
     logic [63:0] addr;
     int words;
     int got;
+    func_t func;
   } wreq_t;
 
+  // Like the DMA, the model keeps the responses of a function being reset
   typedef struct {
     axi_id_t id;
     logic err;
     longint due;
+    func_t func;
   } wrsp_t;
 
   wreq_t wr_open[$];
@@ -269,6 +298,7 @@ module tb_dispatch #(
         r.addr = unload_wr.req_addr;
         r.words = (int'(unload_wr.req_bytes) + 7) / 8;
         r.got = 0;
+        r.func = unload_wr.req_func;
         wr_open.push_back(r);
         wr_requests++;
         wr_ids.push_back(unload_wr.req_id);
@@ -282,6 +312,7 @@ module tb_dispatch #(
           s.id  = wr_open[0].id;
           s.err = (wr_open[0].addr >= wr_err_lo) && (wr_open[0].addr <= wr_err_hi);
           s.due = cycle + wr_latency;
+          s.func = wr_open[0].func;
           wr_rsp.push_back(s);
           void'(wr_open.pop_front());
         end
@@ -289,6 +320,9 @@ module tb_dispatch #(
       if (unload_wr.rsp_valid && unload_wr.rsp_ready) begin
         void'(wr_rsp.pop_front());
         unload_wr.rsp_valid <= 1'b0;
+      end else if (!unload_wr.rsp_valid && wr_rsp.size() > 0 && wr_rsp[0].due <= cycle &&
+                   fn_dispatch.valid && (fn_dispatch.all || fn_dispatch.func == wr_rsp[0].func)) begin
+        void'(wr_rsp.pop_front());
       end else if (!unload_wr.rsp_valid && wr_rsp.size() > 0 && wr_rsp[0].due <= cycle) begin
         unload_wr.rsp_valid <= 1'b1;
         unload_wr.rsp_id <= wr_rsp[0].id;
@@ -522,6 +556,15 @@ module tb_dispatch #(
     fn_dispatch.valid = 1'b0;
     fn_key.valid = 1'b0;
     key_cmd_valid = 1'b0;
+    solo_fn.valid = 1'b0;
+    solo_fn.func = '0;
+    solo_fn.all = 1'b0;
+    solo_fn.flr = 1'b0;
+    solo_key.rsv_valid = 1'b0;
+    solo_key.cp_valid = 1'b0;
+    solo_key.ld_valid = 1'b0;
+    solo_key.ld_commit = 1'b0;
+    solo_key.ld_cancel = 1'b0;
     rd_err_lo = '1;
     rd_err_hi = '0;
     wr_err_lo = '1;
@@ -536,7 +579,7 @@ module tb_dispatch #(
     @(negedge clk);
     rst_n = 1'b1;
     clear_ends();
-    while (!(key_scrub_done && ctx_scrub_done)) @(posedge clk);
+    while (!(key_scrub_done && ctx_scrub_done && solo_scrub_done)) @(posedge clk);
   endtask
 
   `include "tb_dispatch_cases.svh"

@@ -5,11 +5,13 @@ module tb_engine_model
     input  logic             clk,
     input  logic             rst_n,
            msl_eng_if.engine eng,
-    output logic             conflict
+    output logic             conflict,
+    output logic [NUM_CTX-1:0] zeroed  // cleared since the last staging write
 );
 
   localparam int unsigned ZEROIZE_CYCLES = 128;
   localparam int unsigned RUN_BASE = 200;
+  localparam int unsigned LONG_RUN = 200_000;  // length byte FF, standing in for an RSA job
 
   logic [63:0] mem[NUM_CTX][CTX_WORDS];
   int zero_left[NUM_CTX];
@@ -58,6 +60,7 @@ module tb_engine_model
       rd_valid_1 <= 1'b0;
       conflict <= 1'b0;
       last_ctx <= 1'b1;
+      zeroed <= '0;
       for (int c = 0; c < NUM_CTX; c++) zero_left[c] = 0;
     end else begin
       eng.start <= 1'b0;
@@ -67,6 +70,7 @@ module tb_engine_model
       // STAGING WRITES
       if (eng.st_wr_valid) begin
         if (eng.busy && eng.run_ctx == eng.st_wr_ctx) conflict <= 1'b1;
+        zeroed[eng.st_wr_ctx] <= 1'b0;
         for (int k = 0; k < CTX_BANKS; k++)
         if (eng.st_wr_mask[k]) mem[eng.st_wr_ctx][eng.st_wr_addr+k] = eng.st_wr_data[k];
       end
@@ -92,6 +96,7 @@ module tb_engine_model
           if (zero_left[c] == 0) begin
             for (int a = 0; a < CTX_WORDS; a++) mem[c][a] = '0;
             eng.zeroize_done[c] <= 1'b1;
+            zeroed[c] <= 1'b1;
           end
         end
       end
@@ -120,7 +125,8 @@ module tb_engine_model
             eng.start_ctx <= c;
             eng.busy <= 1'b1;
             eng.run_ctx <= c;
-            eng.remaining <= REMAINING_BITS'(RUN_BASE + 64 * int'(mem[c][EC_IN_BASE][15:8]));
+            if (mem[c][EC_IN_BASE][15:8] == 8'hFF) eng.remaining <= REMAINING_BITS'(LONG_RUN);
+            else eng.remaining <= REMAINING_BITS'(RUN_BASE + 64 * int'(mem[c][EC_IN_BASE][15:8]));
             last_ctx <= c;
             break;
           end

@@ -295,6 +295,99 @@ task automatic test_flr_entry_reuse();
   verdict("qm_flr_entry_reuse");
 endtask
 
+// FLR WITH COMPLETION WRITES AWAITING THEIR RESPONSES
+// The reset is acked at once. The late responses of function 1 raise no
+// interrupt and free their entries, and function 2 completes as usual.
+task automatic test_flr_cpl_in_flight();
+  int start_cycle;
+  bit in_flight;
+  reset_dut();
+  write_latency = 400;
+  setup_queue(1, 1, 4, 1, 4);
+  setup_queue(2, 2, 4, 1, 4);
+  submit(1, 3);
+  submit(2, 3);
+  start_cycle = cycle;
+  in_flight   = 1'b0;
+  while (!in_flight && cycle - start_cycle < 2000) begin
+    @(negedge clk);
+    foreach (write_rsp_wait[i]) if (queue_of_cq(write_rsp_wait[i].addr) == 1) in_flight = 1'b1;
+  end
+  check(in_flight, "no completion of function 1 awaiting its response");
+  function_reset(1, 1'b0, 1'b1, 10);
+  drain("completions beside the reset");
+  check(written[2] == 3, $sformatf("%0d of 3 completions of function 2", written[2]));
+  check(qcfg.idle[1], "IDLE of the reset queue after its late responses");
+  write_latency = 12;
+  written[1] = 0;
+  ring_reset_queue(1);
+  qcfg.enable[1] = 1'b1;
+  submit(1, 4);
+  drain("queue after the reset");
+  check(written[1] == 4, $sformatf("%0d of 4 completions after the reset", written[1]));
+  verdict("qm_flr_cpl_in_flight");
+endtask
+
+// TAMPER WITH A DESCRIPTOR READ OUTSTANDING
+// Both jobs of the queue are in flight from the fetch decision, so both end
+// TAMPER with their descriptor tags and neither reaches the dispatcher.
+task automatic test_tamper_in_fetch();
+  int start_cycle;
+  int dispatched_before;
+  reset_dut();
+  read_latency = 600;
+  setup_queue(1, 1, 4, 1, 4);
+  submit(1, 2);
+  start_cycle = cycle;
+  while (reads.size() == 0 && cycle - start_cycle < 2000) @(negedge clk);
+  wait_cycles(50);
+  check(reads.size() != 0, "descriptor read not outstanding");
+  dispatched_before = dispatched_total;
+  tamper = 1'b1;
+  foreach (pending_cpl[1][i]) begin
+    pending_cpl[1][i].status = STS_TAMPER;
+    ended[pending_cpl[1][i].tag] = 1'b1;
+  end
+  pending_disp[1].delete();
+  drain("jobs met by tamper in fetch");
+  check(written[1] == 2, $sformatf("%0d of 2 completions after tamper", written[1]));
+  check(dispatched_total == dispatched_before, "job met by tamper in fetch reached the dispatcher");
+  tamper = 1'b0;
+  read_latency = 20;
+  submit(1, 3);
+  drain("queue after tamper");
+  check(written[1] == 5, $sformatf("%0d of 5 completions after tamper fell", written[1]));
+  verdict("qm_tamper_in_fetch");
+endtask
+
+// TAMPER WITH A COMPLETION WAITING TO BE WRITTEN
+// The writer holds one completion at its request, the other job has ended
+// and waits. Tamper changes only the waiting one to TAMPER.
+task automatic test_tamper_before_write();
+  int taken_queue;
+  int other_queue;
+  reset_dut();
+  write_ready_pct = 0;
+  setup_queue(1, 1, 4, 1, 4);
+  setup_queue(2, 2, 4, 1, 4);
+  submit(1, 1);
+  submit(2, 1);
+  wait_cycles(600);
+  check(running.size() == 0, "jobs still running before tamper");
+  check(int'(dut.u_cpl.state) != 0, "no completion held at the writer");
+  taken_queue = int'(dut.u_cpl.queue);
+  other_queue = (taken_queue == 1) ? 2 : 1;
+  @(negedge clk);
+  tamper = 1'b1;
+  foreach (pending_cpl[other_queue][i]) pending_cpl[other_queue][i].status = STS_TAMPER;
+  wait_cycles(5);
+  write_ready_pct = 70;
+  drain("completions around tamper");
+  check(written[1] == 1 && written[2] == 1, "completions around tamper");
+  tamper = 1'b0;
+  verdict("qm_tamper_before_write");
+endtask
+
 // PF FLR DROPS EVERY FUNCTION
 task automatic test_pf_flr();
   reset_dut();
@@ -442,6 +535,9 @@ task automatic run_tests();
   test_flr(1'b1, "qm_flr_voided_reads");
   test_flr_entry_reuse();
   test_pf_flr();
+  test_flr_cpl_in_flight();
+  test_tamper_in_fetch();
+  test_tamper_before_write();
   test_func_disable();
   test_backpressure();
 endtask
