@@ -220,6 +220,8 @@ class msl_tb_endpoint;
   bit [63:0] func_enable = '1;
   bit [63:0] flr_next;
   bit tamper;
+  bit [63:0] release_flr;  // requests sent when rst_n rises
+  int release_flr_delay;  // 0: with the rising rst_n, 1: one cycle later
 
   longint flr_req_cycle[64];
   bit [63:0] flr_pending;
@@ -244,6 +246,24 @@ class msl_tb_endpoint;
     flr_pending[f] = 1;
     flr_req_cycle[f] = msl_tb_report::cycle + 1;
     flr_done_cycle[f] = -1;
+  endfunction
+
+  // Called in the cycle rst_n is driven high
+  function void on_release(longint cycle);
+    if (release_flr == 0) return;
+    if (release_flr_delay == 0) begin
+      vif.flr_req = release_flr;
+      for (int f = 0; f < 64; f++) begin
+        if (release_flr[f]) begin
+          flr_pending[f] = 1;
+          flr_req_cycle[f] = cycle;
+          flr_done_cycle[f] = -1;
+        end
+      end
+    end else begin
+      for (int f = 0; f < 64; f++) if (release_flr[f]) request_flr(f);
+    end
+    release_flr = 0;
   endfunction
 
   function void drive(longint cycle, bit in_reset);

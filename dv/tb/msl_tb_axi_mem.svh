@@ -15,6 +15,7 @@ class msl_tb_burst;
   int                  beat;
   bit          [127:0] data                    [$];
   bit          [ 15:0] strb                    [$];
+  longint              shown                   [$];  // cycle each W beat first went valid
 
   function string describe();
     return $sformatf("%s id=%0d addr=%h len=%0d user=%0d", is_write ? "AW" : "AR", id, addr, len,
@@ -55,6 +56,7 @@ class msl_tb_axi_mem;
   bit [7:0] mem[bit [63:0]];
   msl_tb_err_rule rules[$];
   msl_tb_err_rule slow_rules[$];  // uses holds the extra read latency
+  msl_tb_err_rule slow_wr_rules[$];  // uses holds the extra write response latency
 
   // traffic state
   msl_tb_burst rd_q[16][$];
@@ -63,6 +65,7 @@ class msl_tb_axi_mem;
   bit [127:0] w_orphan_data[$];
   bit [15:0] w_orphan_strb[$];
   bit w_orphan_last[$];
+  longint w_orphan_shown[$];
   msl_tb_burst wr_outstanding[$];
   int outstanding_rd;
   int outstanding_wr;
@@ -98,6 +101,8 @@ class msl_tb_axi_mem;
   bit prev_ar_wait, prev_aw_wait, prev_w_wait;
   bit [127:0] prev_ar_payload, prev_aw_payload;
   bit [144:0] prev_w_payload;
+  longint w_shown;  // cycle the current W beat went valid
+  longint s_wshown;
 
   function new(virtual msl_tb_if vif, msl_tb_rng rng);
     this.vif = vif;
@@ -167,6 +172,38 @@ class msl_tb_axi_mem;
     return 0;
   endfunction
 
+  function void add_slow_write(bit [63:0] lo, bit [63:0] hi, int extra);
+    msl_tb_err_rule rule = new();
+    rule.lo   = lo;
+    rule.hi   = hi;
+    rule.uses = extra;
+    slow_wr_rules.push_back(rule);
+  endfunction
+
+  function int slow_write_extra(bit [63:0] addr);
+    foreach (slow_wr_rules[i])
+    if (addr >= slow_wr_rules[i].lo && addr < slow_wr_rules[i].hi) return slow_wr_rules[i].uses;
+    return 0;
+  endfunction
+
+  // read bursts accepted and not yet answered in full, of one address range
+  function int reads_open(bit [63:0] lo, bit [63:0] hi);
+    int count = 0;
+    for (int i = 0; i < 16; i++)
+    foreach (rd_q[i][k])
+    if (rd_q[i][k].addr < hi && rd_q[i][k].addr + 64'((rd_q[i][k].len + 1) * 16) > lo) count++;
+    return count;
+  endfunction
+
+  // write bursts accepted and not yet answered, of one address range
+  function int writes_open(bit [63:0] lo, bit [63:0] hi);
+    int count = 0;
+    foreach (wr_outstanding[i])
+    if (wr_outstanding[i].addr < hi && wr_outstanding[i].addr + 64'((wr_outstanding[i].len + 1) * 16) > lo)
+      count++;
+    return count;
+  endfunction
+
   function void set_backpressure(int unsigned ready_pct, int unsigned gap_pct);
     ar_ready_pct = ready_pct;
     aw_ready_pct = ready_pct;
@@ -184,6 +221,7 @@ class msl_tb_axi_mem;
     w_orphan_data.delete();
     w_orphan_strb.delete();
     w_orphan_last.delete();
+    w_orphan_shown.delete();
     wr_outstanding.delete();
     outstanding_rd = 0;
     outstanding_wr = 0;
@@ -296,6 +334,7 @@ class msl_tb_axi_mem;
       while (w_orphan_data.size() > 0 && b.data.size() <= b.len) begin
         b.data.push_back(w_orphan_data.pop_front());
         b.strb.push_back(w_orphan_strb.pop_front());
+        b.shown.push_back(w_orphan_shown.pop_front());
         check_last(b, w_orphan_last.pop_front());
       end
     end
@@ -312,10 +351,12 @@ class msl_tb_axi_mem;
       if (target != null && w_orphan_data.size() == 0) begin
         target.data.push_back(s_wdata);
         target.strb.push_back(s_wstrb);
+        target.shown.push_back(s_wshown);
         check_last(target, s_wlast);
       end else begin
         w_orphan_data.push_back(s_wdata);
         w_orphan_strb.push_back(s_wstrb);
+        w_orphan_shown.push_back(s_wshown);
         w_orphan_last.push_back(s_wlast);
       end
     end
@@ -323,7 +364,8 @@ class msl_tb_axi_mem;
     // bursts with all their data wait for their response
     while (w_wait.size() > 0 && w_wait[0].data.size() == w_wait[0].len + 1) begin
       msl_tb_burst b = w_wait.pop_front();
-      b.ready_cycle = cycle + longint'(rng.range(wr_lat_min, wr_lat_max));
+      b.ready_cycle = cycle + longint'(rng.range(wr_lat_min, wr_lat_max)) +
+          longint'(slow_write_extra(b.addr));
       b_q[b.id].push_back(b);
     end
 
@@ -483,6 +525,8 @@ class msl_tb_axi_mem;
     b_fire = vif.m_axi_bvalid && vif.m_axi_bready;
     prev_ar_wait = vif.m_axi_arvalid && !vif.m_axi_arready;
     prev_aw_wait = vif.m_axi_awvalid && !vif.m_axi_awready;
+    if (vif.m_axi_wvalid && !prev_w_wait) w_shown = msl_tb_report::cycle;
+    s_wshown = w_shown;
     prev_w_wait = vif.m_axi_wvalid && !vif.m_axi_wready;
     prev_ar_payload = ar_payload;
     prev_aw_payload = aw_payload;

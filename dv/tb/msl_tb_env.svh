@@ -14,6 +14,7 @@ class msl_tb_env;
   int seed = 1;
   longint max_cycles = 3_000_000;
   string out_dir = ".";
+  int num_engines = 4;
 
   longint cycle;
   bit rst_n_drive;
@@ -39,6 +40,7 @@ class msl_tb_env;
     ep = new(vif, rng);
     ent = new(vif, rng);
     sb = new(mem, ep, ent);
+    sb.axil = axil;
     model = new();
     host = new(vif, rng, axil, mem, sb, model);
     if ($test$plusargs("TRACE")) begin
@@ -64,6 +66,7 @@ class msl_tb_env;
       sb.step(cycle);
       if (rst_n_drive && !vif.rst_n) release_cycle = cycle;
       vif.rst_n = rst_n_drive;
+      if (release_cycle == cycle) ep.on_release(cycle);
       #1;
       in_reset_now = !vif.rst_n;
       mem.sample(in_reset_now, check_reset && in_reset_now && !rst_prev);

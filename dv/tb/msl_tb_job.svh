@@ -21,6 +21,7 @@ class msl_tb_job;
   longint cpl_cycle = -1;
   longint first_stage_cycle = -1;
   longint first_result_cycle = -1;
+  int stage_id = -1;  // AXI ID of the first operand read
 
   // P-256 sign operands and result
   bit is_sign;

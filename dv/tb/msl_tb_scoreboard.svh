@@ -23,6 +23,12 @@ class msl_tb_qstate;
   int completions;
   int irqs;
   bit flr_frozen;  // completions of this queue may end early
+  longint frozen_cycle = -1;
+
+  function void freeze(longint cycle);
+    flr_frozen   = 1;
+    frozen_cycle = cycle;
+  endfunction
 
   function void ring_reset();
     cq_tail = 0;
@@ -36,6 +42,7 @@ class msl_tb_qstate;
     irq_pending = 0;
     irq_optional = 0;
     flr_frozen = 0;
+    frozen_cycle = -1;
   endfunction
 endclass
 
@@ -44,6 +51,7 @@ class msl_tb_scoreboard;
   msl_tb_axi_mem mem;
   msl_tb_endpoint ep;
   msl_tb_entropy ent;
+  msl_tb_axil axil;  // register reads are searched for key words too
   msl_tb_qstate qs[64];
   msl_tb_job all_jobs[$];
   msl_tb_job fetch_order[$];
@@ -76,6 +84,7 @@ class msl_tb_scoreboard;
     fetch_order.delete();
     next_entropy_job = 0;
     entropy_base = ent.consumed.size();
+    window_claimed.delete();
   endfunction
 
   function void add_secret(bit [255:0] d);
@@ -89,6 +98,13 @@ class msl_tb_scoreboard;
       if (ones >= 12 && ones <= 52) begin
         secret_chunks.push_back(chunk);
         secret_chunks.push_back(swapped);
+      end
+    end
+    if (axil != null) begin
+      for (int i = 0; i < 8; i++) begin
+        bit [31:0] word = d[32*i+:32];
+        int ones = $countones(word);
+        if (ones >= 8 && ones <= 24) axil.secret_words.push_back(word);
       end
     end
   endfunction
@@ -134,6 +150,7 @@ class msl_tb_scoreboard;
         if (!job.done && !job.dropped && job.first_stage_cycle < 0 && b.addr + 64'((b.len + 1) * 16) > job.desc.in_addr &&
             b.addr < job.desc.in_addr + 64'(job.desc.in_len)) begin
           job.first_stage_cycle = cycle;
+          job.stage_id = int'(b.id);
           break;
         end
       end
@@ -253,6 +270,13 @@ class msl_tb_scoreboard;
       st.irq_pending = 1;
       return;
     end
+    // An issued completion write of a function in reset may go out with no
+    // byte enabled, which leaves the ring as it was.
+    if (st.flr_frozen && b.strb[0] == 16'h0) begin
+      msl_tb_report::info($sformatf(
+                          "queue %0d completion write at %h with WSTRB 0", st.queue, b.addr));
+      return;
+    end
     check_completion(st, b, cycle);
   endfunction
 
@@ -356,7 +380,28 @@ class msl_tb_scoreboard;
 
   // The nonce comes from the job's own six entropy words, so the signature is
   // predicted exactly. Without exact_nonce only its validity is checked.
+  // With nonce_search a job whose expected words do not give its signature
+  // is matched against every unclaimed run of six consumed words, because a
+  // job dropped by a reset may have taken words of its own.
   bit exact_nonce = 1;
+  bit nonce_search = 0;
+  bit window_claimed[int];
+  int nonce_searched;
+
+  function bit window_signs(msl_tb_job job, int index);
+    msl_ossl_pkg::p256_seed_t words;
+    msl_ossl_pkg::p256_t k, r, s;
+    if (index < entropy_base || index + 6 > ent.consumed.size()) return 0;
+    for (int i = 0; i < 5; i++) words[i] = ent.consumed[index+i];
+    void'(msl_ossl_pkg::p256_nonce(words, k));
+    if (msl_ossl_pkg::p256_sign(job.d, job.e, k, r, s) != 0) return 0;
+    return r == job.r && s == job.s;
+  endfunction
+
+  function bit window_free(int index);
+    for (int i = index - 5; i <= index + 5; i++) if (window_claimed.exists(i)) return 0;
+    return 1;
+  endfunction
 
   function void check_sign_value(msl_tb_job job);
     msl_ossl_pkg::p256_seed_t words;
@@ -366,6 +411,27 @@ class msl_tb_scoreboard;
       msl_tb_report::error($sformatf(
                            "%s signature (%h, %h) does not verify", job.describe(), job.r, job.s));
     if (!exact_nonce) return;
+    if (nonce_search) begin
+      if (index >= 0 && window_free(index) && window_signs(job, index)) begin
+        window_claimed[index] = 1;
+        return;
+      end
+      for (int i = entropy_base; i + 6 <= ent.consumed.size(); i++) begin
+        if (window_free(i) && window_signs(job, i)) begin
+          window_claimed[i] = 1;
+          job.entropy_index = i;
+          nonce_searched++;
+          return;
+        end
+      end
+      msl_tb_report::error($sformatf(
+                           "%s signature (%h, %h) comes from no unclaimed run of six entropy words",
+                           job.describe(),
+                           job.r,
+                           job.s
+                           ));
+      return;
+    end
     if (index < 0 || index + 6 > ent.consumed.size()) begin
       msl_tb_report::error($sformatf(
                            "%s completed without six entropy words of its own (index %0d, %0d consumed)",
@@ -402,7 +468,10 @@ class msl_tb_scoreboard;
           $sformatf(
           "interrupt of queue %0d carries function %0d, bound to %0d", irq.queue, irq.func, st.func
           ));
-    if (!st.irq_pending && !(irq.cycle - st.last_cpl_b_cycle <= 2))
+    if (st.flr_frozen && st.frozen_cycle >= 0 && irq.cycle > st.frozen_cycle + 4)
+      msl_tb_report::error($sformatf(
+                           "interrupt of queue %0d after its function was reset", irq.queue));
+    else if (!st.irq_pending && !(irq.cycle - st.last_cpl_b_cycle <= 2))
       msl_tb_report::error($sformatf("interrupt of queue %0d with nothing pending", irq.queue));
     // A completion in the same cycle as the handshake may or may not pend again.
     st.irq_optional = (st.last_cpl_b_cycle >= irq.cycle - 1);

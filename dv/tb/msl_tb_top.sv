@@ -1,6 +1,8 @@
 // Top-level testbench of msl_pke
 `timescale 1ns / 100ps
-module msl_tb_top;
+module msl_tb_top #(
+    parameter int NUM_ENGINES = 4
+);
   import msl_tb_pkg::*;
 
   localparam time HALF_PERIOD = 5ns;
@@ -11,7 +13,9 @@ module msl_tb_top;
 
   msl_tb_if bus (.clk(clk));
 
-  msl_pke dut (
+  msl_pke #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) dut (
       .clk           (clk),
       .rst_n         (bus.rst_n),
       .s_axil_awvalid(bus.s_axil_awvalid),
@@ -80,6 +84,7 @@ module msl_tb_top;
   initial begin
     msl_tb_tests env;
     env = new(bus);
+    env.num_engines = NUM_ENGINES;
     env.run_test();
     $finish;
   end

@@ -7,13 +7,19 @@ tests=("$@")
 verilator=${VERILATOR:-verilator}
 jobs=${JOBS:-$(nproc)}
 limit=${TOP_TB_TIMEOUT:-900}
+params=()
+if [ -n "${TOP_TB_ENGINES:-}" ]; then
+  params=(-GNUM_ENGINES="$TOP_TB_ENGINES")
+fi
 mkdir -p "$out/logs"
 
 # register header against the specification tables
-if gcc -std=c11 -Wall -Werror -Isw -o "$out/regs_header_check" dv/tb/regs_header_check.c; then
-  "$out/regs_header_check" || echo "TEST top_regs_header FAIL check program exit status $?"
-else
-  echo "TEST top_regs_header FAIL check program does not build"
+if [ "${TOP_TB_HEADER:-1}" = 1 ]; then
+  if gcc -std=c11 -Wall -Werror -Isw -o "$out/regs_header_check" dv/tb/regs_header_check.c; then
+    "$out/regs_header_check" || echo "TEST top_regs_header FAIL check program exit status $?"
+  else
+    echo "TEST top_regs_header FAIL check program does not build"
+  fi
 fi
 
 for list in rtl/msl_pke.f rtl/msl_pke_chk.f; do
@@ -23,7 +29,7 @@ for list in rtl/msl_pke.f rtl/msl_pke_chk.f; do
   fi
 done
 if ! "$verilator" --binary --timing --assert -O2 -Wno-fatal -j "$jobs" --x-assign unique --x-initial unique \
-    -CFLAGS -O2 -LDFLAGS -lcrypto -Irtl/pkg -Idv/common -Idv/tb --top-module msl_tb_top \
+    -CFLAGS -O2 -LDFLAGS -lcrypto -Irtl/pkg -Idv/common -Idv/tb --top-module msl_tb_top "${params[@]}" \
     --Mdir "$out/obj" -o msl_tb_top \
     -f rtl/msl_pke.f -f rtl/msl_pke_chk.f dv/common/msl_ossl_pkg.sv dv/common/msl_ossl_dpi.c \
     dv/tb/msl_tb_if.sv dv/tb/msl_tb_pkg.sv dv/tb/msl_tb_top.sv >"$out/build.log" 2>&1; then
@@ -59,7 +65,7 @@ for name in "${tests[@]}"; do
 done
 
 # every signature of a run is verified again outside the simulator
-for name in sign ctime random; do
+for name in sign ctime random scaling flr_stages tamper_stages; do
   if printf '%s\n' "${tests[@]}" | grep -qx "$name"; then
     python3 dv/scripts/check_signatures.py --name "top_${name}_python_verify" \
       "$out/top_${name}_signatures.txt"
