@@ -22,6 +22,9 @@ class msl_tb_tests extends msl_tb_env;
       "sign": t_sign();
       "ctime": t_ctime();
       "random": t_random();
+      "scaling": t_scaling();
+      "flr_stages": t_flr_stages();
+      "tamper_stages": t_tamper_stages();
       default: msl_tb_report::error($sformatf("unknown test '%s'", test_name));
     endcase
   endtask
@@ -192,4 +195,5 @@ class msl_tb_tests extends msl_tb_env;
 
   `include "msl_tb_tests_control.svh"
   `include "msl_tb_tests_keys.svh"
+  `include "msl_tb_tests_stages.svh"
 endclass

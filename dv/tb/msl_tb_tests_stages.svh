@@ -1,0 +1,737 @@
+// SIGN THROUGHPUT
+// The same sixteen queues, keys and memory timing run at every engine count.
+// Completions come in rounds of up to four, so the rate is taken over a whole
+// number of rounds between the end of the first round and the start of the
+// last, where every engine has work waiting.
+task t_scaling();
+  int funcs[4] = '{0, 5, 17, 40};
+  int per_queue = 2;
+  msl_tb_job jobs[$];
+  longint done_at[$];
+  int first, last;
+  real rate;
+  void'($value$plusargs("SCALING_PER_QUEUE=%d", per_queue));
+  max_cycles = 64'(per_queue) * 16 * 70_000 + 200_000;
+  start();
+  for (int i = 0; i < 16; i++) host.setup_queue(3 * i + 1, funcs[i%4], 3, 1, 1, 4);
+  for (int k = 0; k < per_queue; k++) begin
+    for (int i = 0; i < 16; i++) begin
+      msl_tb_job job = sign_job(3 * i + 1, random_key(), rng.wide256());
+      jobs.push_back(job);
+      host.put_desc(3 * i + 1, job);
+    end
+  end
+  for (int i = 0; i < 16; i++) host.ring(3 * i + 1);
+  host.wait_jobs(jobs, int'(max_cycles), "scaling");
+
+  // Staging IDs name the engine, so a build cannot run on more engines than
+  // it claims.
+  foreach (jobs[i]) begin
+    if (jobs[i].stage_id >= 1 && (jobs[i].stage_id - 1) / 2 >= num_engines)
+      msl_tb_report::error($sformatf(
+                           "%s staged with ID %0d at NUM_ENGINES=%0d",
+                           jobs[i].describe(),
+                           jobs[i].stage_id,
+                           num_engines
+                           ));
+    if (jobs[i].done && jobs[i].status == 8'h00) done_at.push_back(jobs[i].cpl_cycle);
+  end
+  done_at.sort();
+  first = 3;
+  last  = first + 4 * ((done_at.size() - 5 - first) / 4);
+  if (done_at.size() != jobs.size() || last <= first) begin
+    msl_tb_report::error(
+        $sformatf(
+        "scaling: %0d of %0d signs completed, too few to measure", done_at.size(), jobs.size()));
+  end else begin
+    rate = 1.0e6 * real'(last - first) / real'(done_at[last] - done_at[first]);
+    $display(
+        "MEASURE P-256 signs per million cycles at NUM_ENGINES=%0d: %0.2f (%0d completions in %0d cycles, %0d signs)",
+        num_engines, rate, last - first, done_at[last] - done_at[first], jobs.size());
+  end
+  write_signatures("scaling");
+  drain();
+endtask
+
+// STAGE HELPERS
+localparam int VICTIM = 3;
+localparam int OTHER = 9;
+localparam bit [63:0] BUFFER_OFFSET = 64'h4000_0000;
+
+int worst_flr_latency;
+string worst_flr_case = "none";
+msl_tb_job load_job;
+longint load_compute_cycles = -1;
+
+function bit [63:0] buffers_of(int f);
+  return func_base(f) + BUFFER_OFFSET;
+endfunction
+
+// A job whose function is reset before it ends
+function msl_tb_job victim(msl_tb_job job);
+  job.allowed.delete();
+  job.cpl_rule = msl_tb_job::CPL_FORBIDDEN;
+  return job;
+endfunction
+
+function msl_tb_job tampered(msl_tb_job job);
+  job.allowed.delete();
+  job.allowed.push_back(8'h0E);
+  return job;
+endfunction
+
+task wait_until_staged(msl_tb_job job, string what);
+  longint start_wait = cycle;
+  while (job.first_stage_cycle < 0 && cycle - start_wait < 20_000) cycles(1);
+  if (job.first_stage_cycle < 0)
+    msl_tb_report::error($sformatf("%s: %s never read its operands", what, job.describe()));
+endtask
+
+task wait_until_fetched(msl_tb_job job, string what);
+  longint start_wait = cycle;
+  while (!job.fetched && cycle - start_wait < 20_000) cycles(1);
+  if (!job.fetched) msl_tb_report::error($sformatf("%s: %s never fetched", what, job.describe()));
+endtask
+
+task wait_until_result(msl_tb_job job, string what);
+  longint start_wait = cycle;
+  while (job.first_result_cycle < 0 && cycle - start_wait < 200_000) cycles(1);
+  if (job.first_result_cycle < 0)
+    msl_tb_report::error($sformatf("%s: %s wrote no result", what, job.describe()));
+endtask
+
+task wait_until_cpl_issued(msl_tb_job job, string what);
+  longint start_wait = cycle;
+  while (job.cpl_aw_cycle < 0 && cycle - start_wait < 20_000) cycles(1);
+  if (job.cpl_aw_cycle < 0)
+    msl_tb_report::error($sformatf("%s: no completion write for %s", what, job.describe()));
+endtask
+
+task submit_staged(int q, msl_tb_job job, string what);
+  host.submit(q, job);
+  wait_until_staged(job, what);
+endtask
+
+function msl_tb_job other_sign(int q, int slot = -1);
+  return sign_job(q, random_key(), rng.wide256(), slot);
+endfunction
+
+function void record_flr(int f, string what);
+  $display("MEASURE flr_done[%0d] after flr_req, %s: %0d cycles", f, what, ep.flr_latency[f]);
+  if (ep.flr_latency[f] > worst_flr_latency) begin
+    worst_flr_latency = ep.flr_latency[f];
+    worst_flr_case = what;
+  end
+endfunction
+
+// FLR of a set of functions. After each flr_done every write of the function
+// must have its response, and no write beat that went valid after the
+// request may enable a byte.
+task reset_functions(bit [63:0] mask, string what);
+  longint start_wait;
+  longint request;
+  // The host stops reading the rings of the reset functions, because a CQ_HEAD
+  // write after flr_done would leave the queue block off its reset value.
+  for (int q = 0; q < 64; q++) begin
+    if (sb.qs[q].active && (mask[0] || mask[sb.qs[q].func])) begin
+      sb.qs[q].freeze(cycle + 1);
+      host.consume[q] = 0;
+    end
+  end
+  for (int f = 0; f < 64; f++) if (mask[f]) ep.request_flr(f);
+  request = cycle + 1;
+  start_wait = cycle;
+  cycles(1);
+  while ((ep.flr_pending & mask) != 0 && cycle - start_wait < 6000) begin
+    cycles(1);
+    for (int f = 0; f < 64; f++) begin
+      if (mask[f] && ep.flr_done_cycle[f] >= 0 && ep.flr_done_cycle[f] >= cycle - 1) begin
+        cycles(2);
+        if (mem.writes_open(func_base(f), func_base(f) + FUNC_WINDOW) != 0)
+          msl_tb_report::error($sformatf("%s: write of function %0d unanswered at flr_done", what, f
+                               ));
+      end
+    end
+  end
+  for (int f = 0; f < 64; f++) begin
+    if (!mask[f]) continue;
+    if (ep.flr_pending[f]) msl_tb_report::error($sformatf("%s: no flr_done[%0d]", what, f));
+    else record_flr(f, what);
+  end
+
+  // late requests and write beats
+  cycles(300);
+  for (int f = 0; f < 64; f++) begin
+    if (!mask[f] || ep.flr_pending[f]) continue;
+    if (requests_after(f, ep.flr_done_cycle[f]) != 0)
+      msl_tb_report::error($sformatf("%s: AXI request of function %0d after flr_done", what, f));
+    foreach (mem.log[i]) begin
+      msl_tb_burst b = mem.log[i];
+      if (!b.is_write || b.user != f) continue;
+      foreach (b.strb[k])
+      if (b.shown[k] > request + 16 && b.strb[k] != 0)
+        msl_tb_report::error($sformatf(
+                             "%s: write beat %0d of %s went valid %0d cycles after the FLR with WSTRB %h",
+                             what,
+                             k,
+                             b.describe(),
+                             b.shown[k] - request,
+                             b.strb[k]
+                             ));
+    end
+  end
+endtask
+
+// Generations of the slots that a reset of mask must zeroize, FFFF for the
+// others
+task slot_generations(bit [63:0] mask, output bit [15:0] generation[32]);
+  for (int s = 0; s < 32; s++) begin
+    generation[s] = 16'hFFFF;
+    if (model.slot_state[s] != SLOT_EMPTY && (mask[0] || (model.slot_owner[s] & mask) != 0))
+      slot_generation(s, generation[s]);
+  end
+endtask
+
+// Queue blocks of the reset functions are back at their reset values, and
+// every slot they own is empty with a new generation.
+task check_after_reset(bit [63:0] mask, bit [15:0] generation[32], string what);
+  for (int q = 0; q < 64; q++) begin
+    msl_tb_qstate st = sb.qs[q];
+    int page = mask[0] ? 0 : st.func;
+    if (!st.active || !(mask[0] || mask[st.func])) continue;
+    foreach (st.jobs[i]) if (!st.jobs[i].done) st.jobs[i].dropped = 1;
+    for (int off = 0; off < 32; off += 4)
+    host.expect_reg(qreg_addr(page, q, off), (off == REG_STATUS) ? 32'h0001_0000 : 0, '1, $sformatf(
+                    "%s: queue %0d offset %0h", what, q, off));
+  end
+  for (int f = 0; f < 64; f++) if (mask[f]) model.flr(f);
+  for (int s = 0; s < 32; s++) begin
+    bit [15:0] now;
+    expect_slot(s, model.slot_status_low(s), what);
+    if (generation[s] == 16'hFFFF) continue;
+    slot_generation(s, now);
+    if (now == generation[s])
+      msl_tb_report::error($sformatf("%s: generation of SLOT_STATUS[%0d] unchanged", what, s));
+  end
+endtask
+
+function void check_untouched(msl_tb_job job, string what);
+  for (int i = 0; i < int'(job.desc.out_len); i++) begin
+    if (mem.peek(job.desc.out_addr + 64'(i)) != 0) begin
+      msl_tb_report::error($sformatf("%s: result buffer of %s written", what, job.describe()));
+      return;
+    end
+  end
+endfunction
+
+// KEY_LOAD that is waited for, measuring its last key read beat to its
+// completion write the first time
+task load_slot(int slot, bit [63:0] owner);
+  msl_tb_job jobs[$];
+  bit [255:0] d = random_key();
+  key_load(0, slot, d, owner, 8'h00, 0);
+  jobs.push_back(sb.qs[0].jobs[sb.qs[0].jobs.size()-1]);
+  host.wait_jobs(jobs, 200_000, "KEY_LOAD");
+  model.load_done(slot, d, jobs[0].status == 8'h00);
+  if (load_compute_cycles < 0 && key_read_done(jobs[0]) > 0) begin
+    load_compute_cycles = jobs[0].cpl_aw_cycle - key_read_done(jobs[0]);
+    $display("MEASURE KEY_LOAD P-256, last key read beat to completion write: %0d cycles",
+             load_compute_cycles);
+  end
+endtask
+
+function longint key_read_done(msl_tb_job job);
+  foreach (mem.log[i])
+  if (!mem.log[i].is_write && mem.log[i].id == 9 &&
+      mem.log[i].addr < job.desc.in_addr + 64'd32 &&
+      mem.log[i].addr + 64'((mem.log[i].len + 1) * 16) > job.desc.in_addr)
+    return mem.log[i].done_cycle;
+  return -1;
+endfunction
+
+// KEY_LOAD left running until it has its key and is halfway through its
+// constants
+task start_load(int slot, bit [63:0] owner, bit [7:0] expected, string what);
+  longint start_wait = cycle;
+  longint done_at;
+  key_load(0, slot, random_key(), owner, expected, 0);
+  load_job = sb.qs[0].jobs[sb.qs[0].jobs.size()-1];
+  do begin
+    cycles(1);
+    done_at = key_read_done(load_job);
+  end while (done_at <= 0 && cycle - start_wait < 20_000);
+  if (done_at <= 0) msl_tb_report::error($sformatf("%s: KEY_LOAD never read its key", what));
+  while (cycle < done_at + load_compute_cycles / 2) cycles(1);
+  if (load_job.cpl_aw_cycle >= 0)
+    msl_tb_report::error($sformatf("%s: KEY_LOAD completed before the event", what));
+endtask
+
+// Queues and slots of the victim set up again, and a slot job of another
+// owner on the zeroized shared slot is refused
+task victim_again(string what);
+  msl_tb_job jobs[$];
+  host.setup_queue(5, VICTIM, 3);
+  host.setup_queue(6, VICTIM, 3);
+  if (!sb.qs[12].active || sb.qs[12].flr_frozen) host.setup_queue(12, OTHER, 4, 1, 1, 8);
+  if (model.slot_state[1] == SLOT_EMPTY) begin
+    jobs.push_back(sign_job(12, 0, rng.wide256(), 1));
+    host.submit(12, jobs[0]);
+    host.wait_jobs(jobs, 20_000, $sformatf("%s: slot job on a zeroized slot", what));
+    load_slot(1, (64'h1 << VICTIM) | (64'h1 << OTHER));
+  end
+  if (model.slot_state[2] == SLOT_EMPTY) load_slot(2, 64'h1 << OTHER);
+  if (model.slot_state[3] == SLOT_EMPTY) load_slot(3, 64'h1 << VICTIM);
+endtask
+
+// One FLR of the victim function with its job at a known stage
+task flr_case(string what, msl_tb_job job, bit untouched = 1);
+  bit [15:0] generation[32];
+  bit [63:0] mask = 64'h1 << VICTIM;
+  slot_generations(mask, generation);
+  reset_functions(mask, what);
+  check_after_reset(mask, generation, what);
+  if (untouched && job.desc.out_len != 0) check_untouched(job, what);
+  victim_again(what);
+endtask
+
+// FUNCTION RESET AT EVERY STAGE OF A JOB
+// The victim function has queues 5 and 6. Slot 1 is shared with function
+// OTHER, slot 2 belongs to OTHER alone and slot 3 to the victim alone.
+task t_flr_stages();
+  msl_tb_job others[$];
+  msl_tb_job job;
+  bit [15:0] generation[32];
+  bit covered[4];
+  int round = 0;
+  int f = VICTIM;
+  max_cycles = 3_000_000;
+  sb.nonce_search = 1;
+  mem.rd_lat_min = 4;
+  mem.rd_lat_max = 12;
+  mem.wr_lat_min = 2;
+  mem.wr_lat_max = 10;
+  start();
+  host.setup_queue(0, 0, 4, 1, 1, 8);
+  host.setup_queue(8, 0, 4, 1, 1, 8);
+  victim_again("setup");
+
+  // the victim runs on each engine in turn beside three other jobs
+  while (round < 4 || (!(covered[0] && covered[1] && covered[2] && covered[3]) && round < 6)) begin
+    string what;
+    others.delete();
+    for (int k = 0; k < 4; k++) begin
+      int q = (k % 2) ? 12 : 8;
+      if (k == round % 4) begin
+        job = victim(sign_job(5, random_key(), rng.wide256(), (round % 2) ? 3 : -1));
+        submit_staged(5, job, "victim to run");
+      end else begin
+        others.push_back(other_sign(q, (k == 3) ? 2 : -1));
+        submit_staged(q, others[others.size()-1], "other to run");
+      end
+    end
+    cycles(3000);
+    if (job.stage_id < 1 || job.stage_id > 8) begin
+      msl_tb_report::error($sformatf("victim read its operands with ID %0d", job.stage_id));
+      what = "running";
+    end else begin
+      covered[(job.stage_id-1)/2] = 1;
+      what = $sformatf("running on engine %0d", (job.stage_id - 1) / 2);
+    end
+    if (mem.reads_open(job.desc.in_addr, job.desc.in_addr + 64'd64) != 0)
+      msl_tb_report::error($sformatf("%s: operand reads still open", what));
+    flr_case(what, job);
+
+    // a further stage while the others run on
+    case (round)
+      0: begin
+        mem.add_slow(sq_base_of(f, 5), sq_base_of(f, 5) + 64'h1000, 700);
+        job = victim(sign_job(5, random_key(), rng.wide256()));
+        host.submit(5, job);
+        wait_until_fetched(job, "descriptor read");
+        cycles(50);
+        if (mem.reads_open(sq_base_of(f, 5), sq_base_of(f, 5) + 64'h1000) == 0)
+          msl_tb_report::error("descriptor read: no read open at the FLR");
+        flr_case("descriptor read outstanding", job);
+        mem.slow_rules.delete();
+
+        // a job that needs no engine, so its completion comes at once
+        mem.add_slow_write(cq_base_of(f, 6), cq_base_of(f, 6) + 64'h1000, 700);
+        job = control_job(6, f);
+        job.cpl_rule = msl_tb_job::CPL_OPTIONAL;
+        host.submit(6, job);
+        wait_until_cpl_issued(job, "completion write");
+        cycles(5);
+        flr_case("completion write in flight", job);
+        mem.slow_wr_rules.delete();
+      end
+      1: begin
+        mem.add_slow(buffers_of(f), buffers_of(f) + 64'h4000_0000, 700);
+        job = victim(sign_job(6, random_key(), rng.wide256()));
+        host.submit(6, job);
+        wait_until_staged(job, "staging");
+        cycles(50);
+        if (mem.reads_open(job.desc.in_addr, job.desc.in_addr + 64'd64) == 0)
+          msl_tb_report::error("staging: no operand read open at the FLR");
+        flr_case("staging with operand reads outstanding", job);
+        mem.slow_rules.delete();
+      end
+      2: begin
+        // a KEY_LOAD of the PF onto a slot the victim may use
+        start_load(4, (64'h1 << VICTIM) | 64'h1, 8'h0D, "KEY_LOAD");
+        flr_case("KEY_LOAD computing its constants", load_job);
+        begin
+          msl_tb_job jobs[$];
+          jobs.push_back(load_job);
+          host.wait_jobs(jobs, 20_000, "KEY_LOAD cancelled by an FLR");
+        end
+        expect_slot(4, 16'h0000, "after an FLR during its load");
+      end
+      3: begin
+        // every context holds a job of another function
+        for (int k = 0; k < 5; k++) begin
+          int q = (k % 2) ? 12 : 8;
+          others.push_back(other_sign(q));
+          submit_staged(q, others[others.size()-1], "context filler");
+        end
+        job = victim(sign_job(5, random_key(), rng.wide256()));
+        host.submit(5, job);
+        wait_until_fetched(job, "waiting for a context");
+        cycles(1000);
+        if (job.first_stage_cycle >= 0)
+          msl_tb_report::error("waiting for a context: the victim was staged");
+        flr_case("waiting for a context", job);
+      end
+      default: ;
+    endcase
+    host.wait_jobs(others, 400_000, "other functions beside the FLR");
+    round++;
+  end
+
+  // unloading with write responses outstanding
+  others.delete();
+  for (int k = 0; k < 3; k++) begin
+    int q = (k % 2) ? 12 : 8;
+    others.push_back(other_sign(q));
+    submit_staged(q, others[others.size()-1], "other beside unload");
+  end
+  mem.add_slow_write(buffers_of(f), buffers_of(f) + 64'h4000_0000, 700);
+  job = victim(sign_job(5, random_key(), rng.wide256()));
+  host.submit(5, job);
+  wait_until_result(job, "unload");
+  mem.w_ready_pct = 10;
+  cycles(2);
+  if (mem.writes_open(job.desc.out_addr, job.desc.out_addr + 64'd64) == 0)
+    msl_tb_report::error("unload: no result write open at the FLR");
+  flr_case("unloading with write responses outstanding", job, 0);
+  mem.w_ready_pct = 100;
+  mem.slow_wr_rules.delete();
+  host.wait_jobs(others, 400_000, "other functions beside the unload");
+
+  // two functions at once while the PF's jobs run on
+  begin
+    msl_tb_job job_a, job_b;
+    msl_tb_job left[$];
+    bit [63:0] both = (64'h1 << VICTIM) | (64'h1 << OTHER);
+    string what = "two functions at once";
+    others.delete();
+    for (int k = 0; k < 2; k++) begin
+      others.push_back(other_sign(8));
+      submit_staged(8, others[k], "PF beside two FLRs");
+    end
+    job_a = victim(sign_job(12, 0, rng.wide256(), 2));
+    submit_staged(12, job_a, "second victim");
+    mem.add_slow(buffers_of(f), buffers_of(f) + 64'h4000_0000, 600);
+    job_b = victim(sign_job(5, 0, rng.wide256(), 1));
+    submit_staged(5, job_b, "first victim");
+    cycles(20);
+    slot_generations(both, generation);
+    reset_functions(both, what);
+    mem.slow_rules.delete();
+    check_after_reset(both, generation, what);
+    check_untouched(job_a, what);
+    check_untouched(job_b, what);
+    victim_again(what);
+
+    // a falling func_enable drops the job in flight and keeps the rest
+    what = "falling func_enable";
+    host.write(reg_addr(0, REG_FUNC_CAP + 4 * OTHER), 32'd1);
+    job_a = victim(sign_job(12, random_key(), rng.wide256()));
+    submit_staged(12, job_a, "running at the disable");
+    for (int k = 0; k < 3; k++) begin
+      left.push_back((k == 2) ? other_sign(12, 2) : control_job(12, OTHER));
+      host.submit(12, left[k]);
+    end
+    cycles(2000);
+    sb.qs[12].freeze(cycle + 1);
+    ep.func_enable[OTHER] = 0;
+    begin
+      longint fall = cycle + 1;
+      cycles(1500);
+      if (requests_after(OTHER, fall + 100) != 0)
+        msl_tb_report::error($sformatf("%s: AXI request of the disabled function", what));
+    end
+    foreach (left[i])
+    if (left[i].fetched)
+      msl_tb_report::error($sformatf("%s: %s fetched beyond the cap", what, left[i].describe()));
+    host.expect_reg(qreg_addr(OTHER, 12, REG_SQ_BASE_LO), sq_base_of(OTHER, 12) & 64'hFFFF_FFFF, '1,
+                    "SQ_BASE_LO kept with the function disabled");
+    host.expect_reg(qreg_addr(OTHER, 12, REG_CONFIG), 32'h0000_0304, '1,
+                    "CONFIG kept with the function disabled");
+    for (int s = 1; s <= 3; s++)
+    expect_slot(s, model.slot_status_low(s), "kept with the function disabled");
+    if (ep.flr_done_cycle[OTHER] > ep.flr_req_cycle[OTHER])
+      msl_tb_report::error("flr_done for a falling func_enable");
+    check_untouched(job_a, what);
+    job_a.dropped = 1;
+    sb.qs[12].flr_frozen = 0;
+    sb.qs[12].frozen_cycle = -1;
+    ep.func_enable[OTHER] = 1;
+    host.wait_jobs(left, 400_000, "jobs left in the ring at the disable");
+    host.expect_reg(qreg_addr(OTHER, 12, REG_STATUS), 32'(host.sq_tail[12]) | 32'h0001_0000,
+                    32'h0001_0FFF, "SQ_HEAD after the dropped job");
+    host.write(reg_addr(0, REG_FUNC_CAP + 4 * OTHER), 32'd16);
+    host.wait_jobs(others, 400_000, "PF beside two FLRs");
+  end
+
+  // the PF, with jobs of every function in flight
+  for (int k = 0; k < 3; k++) begin
+    int q = (k == 0) ? 5 : (k == 1) ? 12 : 8;
+    job = victim(sign_job(q, random_key(), rng.wide256(), (k == 1) ? 2 : -1));
+    submit_staged(q, job, "PF reset");
+  end
+  cycles(2000);
+  slot_generations(1, generation);
+  reset_functions(1, "the PF");
+  for (int g = 1; g < 64; g++)
+    if (ep.flr_done_cycle[g] > ep.flr_req_cycle[0])
+      msl_tb_report::error($sformatf("flr_done[%0d] for a PF reset", g));
+  check_after_reset(1, generation, "the PF");
+  host.expect_reg(reg_addr(0, REG_QUEUE_BIND + 4 * 12), 32'h0004_0100, '1,
+                  "QUEUE_BIND after the PF reset");
+  host.expect_reg(reg_addr(0, REG_FUNC_CAP + 4 * OTHER), 32'd16, '1, "FUNC_CAP after the PF reset");
+  for (int q = 0; q < 64; q++) sb.qs[q].active = 0;
+
+  // everything works again
+  host.setup_queue(0, 0, 4, 1, 1, 8);
+  host.setup_queue(8, 0, 4, 1, 1, 8);
+  victim_again("after the PF reset");
+  others.delete();
+  others.push_back(other_sign(5, 1));
+  others.push_back(other_sign(12, 1));
+  others.push_back(other_sign(8));
+  host.submit(5, others[0]);
+  host.submit(12, others[1]);
+  host.submit(8, others[2]);
+  host.wait_jobs(others, 400_000, "after the PF reset");
+
+  // an FLR in the first cycle after reset, with the rising rst_n and one
+  // cycle later
+  for (int delay = 0; delay < 2; delay++) begin
+    int taken;
+    msl_tb_job jobs[$];
+    string what = $sformatf("first cycle after reset, %0d cycles after rst_n rises", delay);
+    ep.release_flr = (delay == 0) ? (64'h1 << VICTIM) : ((64'h1 << VICTIM) | 64'h1);
+    ep.release_flr_delay = delay;
+    reset_dut(8);
+    cycles(3);
+
+    // READY is read in the page of a function that is not being reset
+    begin
+      bit [31:0] value;
+      do
+      host.read(reg_addr(1, REG_BLOCK_STATUS), value);
+      while (!value[0] && cycle - release_cycle < 4000);
+      taken = int'(cycle - release_cycle);
+      if (taken > 1024 + 16)
+        msl_tb_report::error($sformatf("%s: READY rose %0d cycles after reset", what, taken));
+    end
+    for (int g = 0; g < 64; g++) begin
+      if (!ep.flr_pending[g] && ep.flr_done_cycle[g] < release_cycle) continue;
+      while (ep.flr_pending[g] && cycle - ep.flr_req_cycle[g] < 6000) cycles(1);
+      if (ep.flr_pending[g]) msl_tb_report::error($sformatf("%s: no flr_done[%0d]", what, g));
+      else record_flr(g, what);
+    end
+    host.setup_queue(0, 0, 4, 1, 1, 8);
+    host.setup_queue(5, f, 3);
+    for (int k = 0; k < 4; k++) begin
+      int q = (k % 2) ? 0 : 5;
+      jobs.push_back(control_job(q, sb.qs[q].func));
+      host.submit(q, jobs[k]);
+    end
+    host.wait_jobs(jobs, 50_000, what);
+    load_slot(1, 64'h1 << VICTIM);
+  end
+
+  $display("MEASURE flr_done worst case over the stages: %0d cycles (%s)", worst_flr_latency,
+           worst_flr_case);
+  if (worst_flr_latency > 2000)
+    msl_tb_report::error($sformatf("flr_done took %0d cycles", worst_flr_latency));
+  for (int e = 0; e < 4; e++)
+    if (!covered[e])
+      msl_tb_report::error($sformatf("no FLR with the victim running on engine %0d", e));
+  if (sb.nonce_searched > 0)
+    msl_tb_report::info(
+        $sformatf(
+        "%0d signatures matched entropy words away from their fetch order", sb.nonce_searched));
+  write_signatures("flr_stages");
+  drain();
+endtask
+
+// TAMPER AT EVERY STAGE OF A JOB
+task t_tamper_stages();
+  msl_tb_job jobs[$];
+  int f = VICTIM;
+  max_cycles = 1_500_000;
+  sb.nonce_search = 1;
+  start();
+  host.setup_queue(0, 0, 4, 1, 1, 8);
+  host.setup_queue(5, f, 3);
+  host.setup_queue(8, 0, 4, 1, 1, 8);
+  host.setup_queue(12, OTHER, 4, 1, 1, 8);
+  load_slot(1, (64'h1 << VICTIM) | (64'h1 << OTHER));
+  load_slot(2, 64'h1 << OTHER);
+
+  // descriptor read outstanding
+  mem.add_slow(sq_base_of(f, 5), sq_base_of(f, 5) + 64'h1000, 700);
+  jobs.push_back(tampered(sign_job(5, random_key(), rng.wide256())));
+  host.submit(5, jobs[0]);
+  wait_until_fetched(jobs[0], "tamper in fetch");
+  cycles(50);
+  tamper_case(jobs, "descriptor read outstanding");
+  mem.slow_rules.delete();
+
+  // staging with operand reads outstanding
+  mem.add_slow(buffers_of(f), buffers_of(f) + 64'h4000_0000, 700);
+  jobs.delete();
+  jobs.push_back(tampered(sign_job(5, random_key(), rng.wide256())));
+  host.submit(5, jobs[0]);
+  wait_until_staged(jobs[0], "tamper in staging");
+  cycles(50);
+  tamper_case(jobs, "staging with operand reads outstanding");
+  mem.slow_rules.delete();
+
+  // every engine running, every context holding a job, one more waiting
+  jobs.delete();
+  for (int k = 0; k < 9; k++) begin
+    int q = (k % 3 == 0) ? 5 : (k % 3 == 1) ? 8 : 12;
+    jobs.push_back(tampered(
+                   sign_job(q, random_key(), rng.wide256(), (k == 2) ? 2 : (k == 5) ? 1 : -1)));
+    host.submit(q, jobs[k]);
+    if (k < 8) wait_until_staged(jobs[k], "tamper with every context busy");
+    else wait_until_fetched(jobs[k], "tamper with every context busy");
+  end
+  cycles(3000);
+  begin
+    bit engines[4];
+    foreach (jobs[i])
+    if (jobs[i].stage_id >= 1 && jobs[i].stage_id <= 8) engines[(jobs[i].stage_id-1)/2] = 1;
+    for (int e = 0; e < 4; e++)
+    if (!engines[e]) msl_tb_report::error($sformatf("tamper: no job on engine %0d", e));
+    if (jobs[8].first_stage_cycle >= 0) msl_tb_report::error("tamper: the ninth job was staged");
+  end
+  tamper_case(jobs, "running on every engine and waiting for a context");
+
+  // KEY_LOAD computing its constants
+  start_load(4, 64'h1, 8'h0E, "tamper during KEY_LOAD");
+  jobs.delete();
+  jobs.push_back(load_job);
+  tamper_case(jobs, "KEY_LOAD computing its constants");
+
+  // completion write in flight, with a job that needs no engine
+  mem.add_slow_write(cq_base_of(f, 5), cq_base_of(f, 5) + 64'h1000, 700);
+  jobs.delete();
+  jobs.push_back(control_job(5, f));
+  host.submit(5, jobs[0]);
+  wait_until_cpl_issued(jobs[0], "tamper with a completion write");
+  cycles(5);
+  tamper_case(jobs, "completion write in flight");
+  mem.slow_wr_rules.delete();
+
+  // unloading with write responses outstanding, then a long tamper
+  mem.add_slow_write(buffers_of(f), buffers_of(f) + 64'h4000_0000, 700);
+  jobs.delete();
+  jobs.push_back(tampered(sign_job(5, random_key(), rng.wide256())));
+  host.submit(5, jobs[0]);
+  wait_until_result(jobs[0], "tamper in unload");
+  mem.w_ready_pct = 10;
+  cycles(2);
+  tamper_case(jobs, "unloading with write responses outstanding", 1);
+  mem.w_ready_pct = 100;
+  mem.slow_wr_rules.delete();
+
+  if (sb.nonce_searched > 0)
+    msl_tb_report::info(
+        $sformatf(
+        "%0d signatures matched entropy words away from their fetch order", sb.nonce_searched));
+  write_signatures("tamper_stages");
+  drain();
+endtask
+
+// Raise tamper with the given jobs in flight, check the block while it is
+// high, then lower it and check that the block works again. A long case also
+// runs an inline-key sign to its end while tamper is high.
+task tamper_case(msl_tb_job in_flight[$], string what, bit long_case = 0);
+  msl_tb_job during[$];
+  msl_tb_job after[$];
+  bit [15:0] generation[32];
+  bit [31:0] value;
+  slot_generations(1, generation);
+  ep.tamper = 1;
+  cycles(2);
+  host.expect_reg(reg_addr(0, REG_BLOCK_STATUS), 32'h3, 32'h3, $sformatf("%s: BLOCK_STATUS", what));
+  host.wait_jobs(in_flight, 20_000, $sformatf("tamper, %s", what));
+  foreach (in_flight[i])
+    if (in_flight[i].status == 8'h0E && !long_case) check_untouched(in_flight[i], what);
+  for (int s = 0; s < 32; s++) model.zeroize(s);
+  for (int s = 0; s < 32; s++) begin
+    bit [15:0] now;
+    expect_slot(s, 16'h0, $sformatf("%s: with tamper high", what));
+    if (generation[s] == 16'hFFFF) continue;
+    slot_generation(s, now);
+    if (now == generation[s])
+      msl_tb_report::error($sformatf("%s: generation of SLOT_STATUS[%0d] unchanged", what, s));
+  end
+
+  // slot jobs and loads end TAMPER at decode, inline keys run as usual
+  model.tamper = 1;
+  during.push_back(sign_job(12, 0, rng.wide256(), 2));
+  begin
+    msl_tb_job load = new();
+    bit [63:0] in_addr = host.alloc(0, 32);
+    load.desc = make_desc(8'h08, 8'h00, 0, 6, 32'(rng.next()), in_addr, 32, 64'h0, 0);
+    load.desc.owner_mask = 64'h1;
+    load.allowed.push_back(model.decode(load.desc, 0));
+    mem.poke_be(in_addr, random_key(), 32);
+    during.push_back(load);
+  end
+  host.submit(12, during[0]);
+  host.submit(0, during[1]);
+  if (long_case) begin
+    during.push_back(sign_job(8, random_key(), rng.wide256()));
+    host.submit(8, during[2]);
+  end
+  host.wait_jobs(during, 200_000, $sformatf("%s: with tamper high", what));
+  ep.tamper = 0;
+  model.tamper = 0;
+  cycles(2);
+  host.read(reg_addr(0, REG_BLOCK_STATUS), value);
+  if (value[1]) msl_tb_report::error($sformatf("%s: BLOCK_STATUS.TAMPER after tamper fell", what));
+
+  // the block works again
+  load_slot(1, (64'h1 << VICTIM) | (64'h1 << OTHER));
+  load_slot(2, 64'h1 << OTHER);
+  if (long_case) begin
+    after.push_back(sign_job(12, 0, rng.wide256(), 2));
+    after.push_back(sign_job(5, 0, rng.wide256(), 1));
+    after.push_back(sign_job(8, random_key(), rng.wide256()));
+    host.submit(12, after[0]);
+    host.submit(5, after[1]);
+    host.submit(8, after[2]);
+  end else begin
+    after.push_back(control_job(5, VICTIM));
+    after.push_back(control_job(12, OTHER));
+    host.submit(5, after[0]);
+    host.submit(12, after[1]);
+  end
+  host.wait_jobs(after, 400_000, $sformatf("%s: after tamper", what));
+endtask

@@ -1,0 +1,32 @@
+#!/usr/bin/env bash
+# Long top-level runs: the four-engine build takes every listed test, and the
+# scaling test runs again on a one-engine build to give the ratio.
+set -u
+top=$1
+single=$2
+seed=$3
+shift 3
+tests=("$@")
+
+dv/tb/run_top.sh "$top" "$seed" "${tests[@]}"
+if ! printf '%s\n' "${tests[@]}" | grep -qx scaling; then
+  exit 0
+fi
+TOP_TB_ENGINES=1 TOP_TB_HEADER=0 dv/tb/run_top.sh "$single" "$seed" scaling |
+  sed 's/^TEST top_\([a-z_]*\)/TEST top_\1_one_engine/'
+
+rate() {
+  sed -n "s/^MEASURE P-256 signs per million cycles at NUM_ENGINES=$2: \([0-9.]*\).*/\1/p" "$1/logs/scaling.log" 2>/dev/null | head -1
+}
+four=$(rate "$top" 4)
+one=$(rate "$single" 1)
+if [ -z "$four" ] || [ -z "$one" ]; then
+  echo "TEST top_scaling_ratio FAIL no throughput figure (4 engines: '${four}', 1 engine: '${one}')"
+  exit 0
+fi
+awk -v four="$four" -v one="$one" 'BEGIN {
+  ratio = four / one
+  printf "MEASURE P-256 sign throughput, 4 engines over 1: %.3f (%s and %s signs per million cycles)\n", ratio, four, one
+  if (ratio >= 3.6) print "TEST top_scaling_ratio PASS"
+  else printf "TEST top_scaling_ratio FAIL ratio %.3f below 3.6\n", ratio
+}'
