@@ -215,7 +215,9 @@ task check_after_reset(bit [63:0] mask, bit [15:0] generation[32], string what);
   end
 endtask
 
+// Only sign jobs get a zeroed result buffer
 function void check_untouched(msl_tb_job job, string what);
+  if (!job.is_sign) return;
   for (int i = 0; i < int'(job.desc.out_len); i++) begin
     if (mem.peek(job.desc.out_addr + 64'(i)) != 0) begin
       msl_tb_report::error($sformatf("%s: result buffer of %s written", what, job.describe()));
@@ -267,15 +269,18 @@ task start_load(int slot, bit [63:0] owner, bit [7:0] expected, string what);
 endtask
 
 // Queues and slots of the victim set up again, and a slot job of another
-// owner on the zeroized shared slot is refused
+// owner on the zeroized shared slot is refused. The refusal is sent from a
+// queue of its own, because completions leave a queue in ring order and
+// queue 12 holds running signs.
 task victim_again(string what);
   msl_tb_job jobs[$];
   host.setup_queue(5, VICTIM, 3);
   host.setup_queue(6, VICTIM, 3);
   if (!sb.qs[12].active || sb.qs[12].flr_frozen) host.setup_queue(12, OTHER, 4, 1, 1, 8);
+  if (!sb.qs[13].active || sb.qs[13].flr_frozen) host.setup_queue(13, OTHER, 2);
   if (model.slot_state[1] == SLOT_EMPTY) begin
-    jobs.push_back(sign_job(12, 0, rng.wide256(), 1));
-    host.submit(12, jobs[0]);
+    jobs.push_back(sign_job(13, 0, rng.wide256(), 1));
+    host.submit(13, jobs[0]);
     host.wait_jobs(jobs, 20_000, $sformatf("%s: slot job on a zeroized slot", what));
     load_slot(1, (64'h1 << VICTIM) | (64'h1 << OTHER));
   end
