@@ -382,7 +382,11 @@ task t_flr_stages();
       end
       2: begin
         // a KEY_LOAD of the PF onto a slot the victim may use
+        // A load whose slot has turned VALID before the FLR reaches the key
+        // store keeps SUCCESS. That moment cannot be seen at the ports, so
+        // either status is taken, and the slot must be empty afterwards.
         start_load(4, (64'h1 << VICTIM) | 64'h1, 8'h0D, "KEY_LOAD");
+        load_job.allowed.push_back(8'h00);
         flr_case("KEY_LOAD computing its constants", load_job);
         begin
           msl_tb_job jobs[$];
