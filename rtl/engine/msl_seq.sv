@@ -341,7 +341,9 @@ module msl_seq
     issue_wb   = decoded.wb;
     issue_flag = decoded.flag;
     issue_fwd  = (instr.kind == UC_MUL) && (mul_op_e'(instr.op[2:0]) == MUL_AB);
-    unit_op    = decode_valid && (instr.kind != UC_CTL) && (state == JOB_RUN) && !abort;
+    // A waiting command stays valid in the abort cycle, so a unit never sees it withdrawn.
+    // Whatever the unit takes then is squashed by unit_abort in the next cycle.
+    unit_op    = decode_valid && (instr.kind != UC_CTL) && (state == JOB_RUN);
     if (state == JOB_SCRUB) begin
       case (scrub_step)
         2'd0: begin
