@@ -18,6 +18,7 @@ help:
 TESTS :=
 include $(sort $(wildcard dv/*/*.mk dv/*.mk))
 include $(sort $(wildcard syn/*.mk))
+include $(sort $(wildcard formal/*.mk))
 
 test: $(TESTS)
 	@python3 scripts/summary.py $(BUILD) $(TESTS)
