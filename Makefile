@@ -50,3 +50,7 @@ print-tests:
 
 ci:
 	scripts/ci.sh
+
+# A check whose exit status is its verdict, as one goal of the CI run
+ci-check-%:
+	@scripts/run_test.sh --exit-status $* $(MAKE) --no-print-directory $* JOBS=$(JOBS)

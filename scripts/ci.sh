@@ -1,24 +1,54 @@
 #!/usr/bin/env bash
-# Lint, elaboration, every test target and the active mutants, then one summary line
+# Lint, elaboration, every test target and the active mutants as one make run, then one summary line
 set -u
 cd "$(dirname "$0")/.."
 export BUILD=${BUILD:-build}
-jobs=$(nproc)
 rm -rf "$BUILD/logs"
 mkdir -p "$BUILD/logs"
 
-# Elaboration runs beside the simulations, it is mostly one thread
-scripts/run_test.sh --exit-status elab make --no-print-directory elab JOBS=4 &
-elab_pid=$!
+# Two build jobs per check on four cores or more, otherwise one check per core
+cores=$(nproc)
+if [ "$cores" -ge 4 ]; then
+  jobs=2
+  slots=$((cores / 2))
+else
+  jobs=1
+  slots=$cores
+fi
 
+# Compiler cache for the Verilator builds. A mutant copy differs from its bench in one
+# line, so most of its objects come from the cache.
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=$PWD/$BUILD/ccache
+  export CCACHE_BASEDIR=$PWD
+  export CCACHE_NOHASHDIR=1
+  export CCACHE_MAXSIZE=20G
+fi
+
+# Longest builds first, then the remaining tests, the lint checks and the mutants, each
+# mutant after the run of its own bench
 lint=(lint-verilator lint-slang lint-format)
+tests=$(make --no-print-directory -s print-tests)
+first=(test-top test-pke-smoke test-engine-sign test-seq ci-check-elab test-mmul test-mmul-w16 test-dispatch test-dma)
+rest=()
+for test in $tests; do
+  case " ${first[*]} " in
+    *" $test "*) ;;
+    *) rest+=("$test") ;;
+  esac
+done
+python3 scripts/mutants.py rules >"$BUILD/mutant_rules.mk"
+mutants=$(sed -n 's/^CI_MUTANT_LOGS := //p' "$BUILD/mutant_rules.mk")
+mutant_goals=$(python3 scripts/mutants.py rules | sed -n 's/^\(ci-mutant[^:]*\): \(.*\)$/\2 \1/p' |
+  awk 'BEGIN { n = split("test-seq test-mmul test-dispatch test-keystore test-dma test-qm test-regs test-addsub test-opram", order, " ");
+               for (i = 1; i <= n; i++) rank[order[i]] = i }
+       { print (($1 in rank) ? rank[$1] : 99), $2 }' | sort -n -s -k1,1 | awk '{ print $2 }')
+goals=("${first[@]}" "${rest[@]}")
 for check in "${lint[@]}"; do
-  scripts/run_test.sh --exit-status "$check" make --no-print-directory "$check"
+  goals+=("ci-check-$check")
 done
 
-tests=$(make --no-print-directory -s print-tests)
-make --no-print-directory -k -j "${CI_JOBS:-4}" JOBS=2 $tests
-wait $elab_pid
-
-scripts/run_test.sh mutants python3 scripts/mutants.py run --build "$BUILD/mutants" --jobs "$jobs"
-python3 scripts/summary.py "$BUILD" "${lint[@]}" elab $tests mutants
+make --no-print-directory -k -j "$slots" -f Makefile -f "$BUILD/mutant_rules.mk" JOBS=$jobs \
+  "${goals[@]}" $mutant_goals
+python3 scripts/summary.py "$BUILD" "${lint[@]}" elab $tests $mutants

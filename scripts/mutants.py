@@ -126,7 +126,7 @@ def draw(args):
     print(f"{len(picked)} rows added, {len(rows)} in the table")
 
 
-def run_one(row, build, baseline):
+def run_one(row, build, baseline, make_jobs=2):
     work = Path(build) / f"m{row['id']}"
     if work.exists():
         shutil.rmtree(work)
@@ -150,7 +150,7 @@ def run_one(row, build, baseline):
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    process = subprocess.Popen(["make", "--no-print-directory", row["test"], "BUILD=build", "JOBS=2"],
+    process = subprocess.Popen(["make", "--no-print-directory", row["test"], "BUILD=build", f"JOBS={make_jobs}"],
                                cwd=work, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
                                start_new_session=True)
     try:
@@ -185,19 +185,42 @@ def baseline_verdicts(test, build):
     return dict(VERDICT.findall(text))
 
 
-def run(args):
-    rows = read_table()
+def active_rows():
     active = set()
     if ACTIVE.exists():
         active = {l.split("#", 1)[0].strip() for l in ACTIVE.read_text().splitlines()} - {""}
-    selected = [r for r in rows if r["unit"] in active]
+    return [r for r in read_table() if r["unit"] in active]
+
+
+def run(args):
+    selected = active_rows()
+    if args.ids:
+        known = {r["id"] for r in selected}
+        for missing in sorted(set(args.ids) - known):
+            print(f"TEST mutant-{missing} FAIL no active row with this id")
+        selected = [r for r in selected if r["id"] in args.ids]
     if not selected:
         print("TEST mutants FAIL no active mutant rows")
         return
     baselines = {test: baseline_verdicts(test, args.build) for test in sorted({r["test"] for r in selected})}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict in pool.map(lambda r: run_one(r, args.build, baselines[r["test"]]), selected):
+        runs = pool.map(lambda r: run_one(r, args.build, baselines[r["test"]], args.make_jobs), selected)
+        for row, verdict in runs:
             print(f"TEST mutant-{row['id']}-{row['unit']} {verdict}")
+
+
+def rules(args):
+    """Make rules with one goal per active row, each after the run of its own bench."""
+    selected = active_rows()
+    if not selected:
+        print("CI_MUTANT_LOGS := mutants")
+        print("ci-mutants:\n\t@scripts/run_test.sh mutants python3 scripts/mutants.py run")
+        return
+    print(f"CI_MUTANT_LOGS := {' '.join('mutant-' + r['id'] for r in selected)}")
+    for row in selected:
+        print(f"ci-mutant-{row['id']}: {row['test']}")
+        print(f"\t@scripts/run_test.sh mutant-{row['id']} python3 scripts/mutants.py run --build $(BUILD)/mutants "
+              f"--jobs 1 --make-jobs $(JOBS) --ids {row['id']}")
 
 
 def main():
@@ -211,8 +234,11 @@ def main():
     r = sub.add_parser("run")
     r.add_argument("--build", default="build/mutants")
     r.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    r.add_argument("--make-jobs", type=int, default=2, help="Verilator build jobs of each mutant")
+    r.add_argument("--ids", nargs="*", help="run only these rows")
+    sub.add_parser("rules")
     args = parser.parse_args()
-    draw(args) if args.command == "draw" else run(args)
+    {"draw": draw, "run": run, "rules": rules}[args.command](args)
 
 
 if __name__ == "__main__":

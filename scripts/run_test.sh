@@ -12,7 +12,9 @@ shift
 log_dir=${BUILD:-build}/logs
 mkdir -p "$log_dir"
 log="$log_dir/$name.log"
-"$@" >"$log" 2>&1
+# Wall, user and system seconds of the check beside its log
+TIMEFORMAT="%R %U %S"
+{ time "$@" >"$log" 2>&1; } 2>"$log_dir/$name.time"
 status=$?
 if [ $by_status -eq 1 ]; then
   if [ $status -eq 0 ]; then
