@@ -1,7 +1,8 @@
 # Unit benches of the operand RAM, the add/subtract unit and the scalar unit
 DATAPATH_BUILD := $(BUILD)/datapath
 DATAPATH_SEED ?= 1
-DATAPATH_VFLAGS := --binary --timing --assert -O2 -Wno-fatal -j $(JOBS) --x-assign unique \
+# Output files are not grouped, so that a mutant rebuild takes all but one object from the compiler cache
+DATAPATH_VFLAGS := --binary --timing --assert -O2 -Wno-fatal -j $(JOBS) --output-groups 0 --x-assign unique \
                    --x-initial unique -CFLAGS "-O2" -Irtl/pkg
 DATAPATH_RTL := -f rtl/common.f -f rtl/lib/lib_chk.f -f rtl/engine/datapath.f \
                 -f rtl/engine/datapath_chk.f
