@@ -2,7 +2,7 @@
 MMUL_BUILD := $(BUILD)/mmul
 MMUL_SOURCES := $(shell cat rtl/common.f rtl/lib/lib.f rtl/pkg/engine_pkgs.f rtl/engine/mmul.f rtl/engine/mmul_chk.f 2>/dev/null | grep -v '^-f') \
                 dv/unit/mmul/tb_mmul.sv dv/unit/mmul/mmul_dpi.c
-MMUL_VFLAGS := --binary --timing --assert -Wno-fatal -j $(JOBS) --x-assign unique --x-initial unique \
+MMUL_VFLAGS := --binary --timing --assert -Wno-fatal -j $(JOBS) --output-groups 0 --x-assign unique --x-initial unique \
                -CFLAGS "-O0" -Irtl/pkg -LDFLAGS -lcrypto --top-module tb_mmul
 
 TESTS += test-mmul test-mmul-w16
