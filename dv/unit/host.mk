@@ -1,6 +1,6 @@
 HOST_BUILD := $(BUILD)/host
 HOST_SEED ?= 1
-HOST_VFLAGS := --binary --timing --assert -O2 -Wno-fatal -j $(JOBS) --x-assign unique \
+HOST_VFLAGS := --binary --timing --assert -O2 -Wno-fatal -j $(JOBS) --output-groups 0 --x-assign unique \
                --x-initial unique -CFLAGS "-O1" -Irtl/pkg
 HOST_RTL := -f rtl/common.f -f rtl/host/regs_qm.f -f rtl/host/regs_qm_chk.f
 
