@@ -14,7 +14,7 @@ test-dma:
 
 test-entropy:
 	@mkdir -p $(DMA_BUILD)/entropy
-	@scripts/run_test.sh test-entropy bash -c "verilator --binary --timing --assert -O2 \
+	@scripts/run_test.sh test-entropy bash -c "verilator --binary --timing --assert -O2 --output-groups 0 \
 	  -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O2 -Mdir $(DMA_BUILD)/entropy -o Vtb_entropy \
 	  --top-module tb_entropy -Irtl/pkg $(ENTROPY_SOURCES) && $(DMA_BUILD)/entropy/Vtb_entropy"
 

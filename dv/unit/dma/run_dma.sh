@@ -8,7 +8,7 @@ mkdir -p "$build"
 # The C++ is built without optimization: the cases run in seconds and the build dominates
 verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -CFLAGS -O0 -j "${JOBS:-4}" --build-jobs "${JOBS:-4}" \
-  --output-split 20000 --output-split-cfuncs 2000 \
+  --output-split 20000 --output-split-cfuncs 2000 --output-groups 0 \
   -Mdir "$build/obj" -o Vtb_dma --top-module tb_dma -Irtl/pkg \
   -f rtl/common.f -f rtl/lib/lib_chk.f -f rtl/host/dma.f -f rtl/host/dma_chk.f \
   dv/unit/dma/dma_axi_if.sv dv/unit/dma/dma_tb_pkg.sv dv/unit/dma/tb_dma.sv ||
