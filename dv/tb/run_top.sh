@@ -23,7 +23,7 @@ for list in rtl/msl_pke.f rtl/msl_pke_chk.f; do
   fi
 done
 if ! "$verilator" --binary --timing --assert -O2 -Wno-fatal -j "$jobs" --x-assign unique --x-initial unique \
-    -CFLAGS -O2 -LDFLAGS -lcrypto -Irtl/pkg -Idv/common -Idv/tb --top-module msl_tb_top \
+    -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -LDFLAGS -lcrypto -Irtl/pkg -Idv/common -Idv/tb --top-module msl_tb_top \
     --Mdir "$out/obj" -o msl_tb_top \
     -f rtl/msl_pke.f -f rtl/msl_pke_chk.f dv/common/msl_ossl_pkg.sv dv/common/msl_ossl_dpi.c \
     dv/tb/msl_tb_if.sv dv/tb/msl_tb_pkg.sv dv/tb/msl_tb_top.sv >"$out/build.log" 2>&1; then
