@@ -1,7 +1,8 @@
 # Dispatcher, key store and top-level smoke benches
 DISPATCH_BUILD := $(BUILD)/dispatch
 DISPATCH_VFLAGS := --binary --timing --assert -O2 -Wno-fatal -j $(JOBS) --output-groups 0 --x-assign unique \
-                   --x-initial unique --output-split 4000 -CFLAGS -O1
+                   --x-initial unique --output-split 4000 \
+                   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 DISPATCH_TB := $(DISPATCH_BUILD)/obj_tb/Vtb_dispatch
 DISPATCH_SOURCES := $(wildcard rtl/pkg/*.sv rtl/if/*.sv rtl/lib/*.sv rtl/host/msl_dispatch*.sv \
                     rtl/host/msl_keystore*.sv rtl/chk/msl_dispatch*.sv rtl/chk/msl_keystore*.sv \
