@@ -6,7 +6,8 @@ export BUILD=${BUILD:-build}
 rm -rf "$BUILD/logs"
 mkdir -p "$BUILD/logs"
 
-# Two build jobs per check on four cores or more, otherwise one check per core
+# Two build jobs per check on four cores or more, otherwise one check per core. The
+# four largest builds take more jobs.
 cores=$(nproc)
 if [ "$cores" -ge 4 ]; then
   jobs=2
@@ -15,6 +16,8 @@ else
   jobs=1
   slots=$cores
 fi
+export JOBS=$jobs
+export CI_WIDE_JOBS=$((cores >= 8 ? 4 : (cores >= 2 ? 2 : 1)))
 
 # Compiler cache for the Verilator builds. A mutant copy differs from its bench in one
 # line, so most of its objects come from the cache.
@@ -49,6 +52,5 @@ for check in "${lint[@]}"; do
   goals+=("ci-check-$check")
 done
 
-make --no-print-directory -k -j "$slots" -f Makefile -f "$BUILD/mutant_rules.mk" JOBS=$jobs \
-  "${goals[@]}" $mutant_goals
+make --no-print-directory -k -j "$slots" -f Makefile -f "$BUILD/mutant_rules.mk" "${goals[@]}" $mutant_goals
 python3 scripts/summary.py "$BUILD" "${lint[@]}" elab $tests $mutants
