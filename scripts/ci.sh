@@ -41,12 +41,15 @@ for test in $tests; do
     *) rest+=("$test") ;;
   esac
 done
-python3 scripts/mutants.py rules >"$BUILD/mutant_rules.mk"
+# A table that cannot be read leaves a mutants entry without a log, which the summary counts as failed
+python3 scripts/mutants.py rules >"$BUILD/mutant_rules.mk" || : >"$BUILD/mutant_rules.mk"
 mutants=$(sed -n 's/^CI_MUTANT_LOGS := //p' "$BUILD/mutant_rules.mk")
-mutant_goals=$(python3 scripts/mutants.py rules | sed -n 's/^\(ci-mutant[^:]*\): \(.*\)$/\2 \1/p' |
-  awk 'BEGIN { n = split("test-seq test-mmul test-dispatch test-keystore test-dma test-qm test-regs test-addsub test-opram", order, " ");
+mutants=${mutants:-mutants}
+mutant_goals=$(sed -n 's/^\(ci-mutant[^:]*\): \(.*\)$/\2 \1/p' "$BUILD/mutant_rules.mk" |
+  awk 'BEGIN { n = split("test-seq test-mmul test-dispatch test-keystore test-dma test-qm test-regs test-addsub test-opram", order, " ")
                for (i = 1; i <= n; i++) rank[order[i]] = i }
        { print (($1 in rank) ? rank[$1] : 99), $2 }' | sort -n -s -k1,1 | awk '{ print $2 }')
+mutant_goals=${mutant_goals:-ci-mutants}
 goals=("${first[@]}" "${rest[@]}")
 for check in "${lint[@]}"; do
   goals+=("ci-check-$check")
