@@ -1,0 +1,54 @@
+#!/usr/bin/env python3
+"""Cells, flops, macros and the worst path per unit after global placement, from the flow's timing run."""
+import re
+import sys
+from pathlib import Path
+
+timing_file = Path(sys.argv[1])
+design = sys.argv[2]
+text = timing_file.read_text(errors="replace")
+problems = []
+
+cells = re.findall(r"^CELLS (\S+) (\d+) (\d+) (\d+)$", text, re.M)
+wns = re.search(r"^wns max (\S+)", text, re.M)
+tns = re.search(r"^tns max (\S+)", text, re.M)
+area = re.search(r"^Design area (.*)$", text, re.M)
+if not cells:
+    problems.append("no cell counts")
+if not (wns and tns):
+    problems.append("design WNS or TNS missing")
+if "SECTION end" not in text:
+    problems.append("timing run did not finish")
+paths = {}
+for block in re.split(r"^SECTION ", text, flags=re.M)[1:]:
+    head = block.splitlines()[0]
+    if not head.startswith("unit "):
+        continue
+    name = head.split()[1]
+    start = re.search(r"^Startpoint: (\S+)", block, re.M)
+    end = re.search(r"^Endpoint: (\S+)", block, re.M)
+    slack = re.search(r"^\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)", block, re.M)
+    if not (start and end and slack):
+        problems.append(f"no path reported for unit {name}")
+        continue
+    paths[name] = (start.group(1), end.group(1), float(slack.group(1)))
+if not paths:
+    problems.append("no unit paths")
+
+lines = [f"# {design} after global placement", "",
+         "ASAP7 at the slow corner (WC), clock 2.5 ns, after global placement and the flow's repair_design,",
+         "with parasitics estimated from placement. Times in ps.", ""]
+lines += [f"Design area {area.group(1) if area else 'missing'}.", "",
+          "## Cells per unit", "", "| Unit | Cells | Flops | Macros |", "|---|---:|---:|---:|"]
+for unit, count, flops, macros in cells:
+    lines.append(f"| {unit} | {count} | {flops} | {macros} |")
+lines += ["", "## Worst path per unit", "",
+          f"Design WNS {wns.group(1) if wns else 'missing'} ps, TNS {tns.group(1) if tns else 'missing'} ps.", "",
+          "| Unit | Startpoint | Endpoint | Slack |", "|---|---|---|---:|"]
+for name, (start, end, slack) in sorted(paths.items()):
+    lines.append(f"| {name} | {start} | {end} | {slack:.1f} |")
+if problems:
+    lines += ["", "## Problems", ""] + [f"- {p}" for p in problems]
+(timing_file.parent / "report.md").write_text("\n".join(lines) + "\n")
+print("\n".join(lines))
+sys.exit(1 if problems else 0)
