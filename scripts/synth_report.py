@@ -8,6 +8,12 @@ from pathlib import Path
 
 FLOP = re.compile(r"^(DFF|SDF|ASYNC_DFF|DHL|DLL)")
 INSTANCE = re.compile(r"^\s+(\\?\S+)\s+(\\?\S+)\s*\($")
+CELL_CHAIN = re.compile(r"_[A-Za-z0-9]+_ASAP7_75t_[A-Z]+_.*$")
+
+
+def short(name):
+    """A flop named by autoname carries the net it was named after and the cells in between."""
+    return CELL_CHAIN.sub("", name)
 
 
 def plain(name):
@@ -110,14 +116,15 @@ def main():
         if not (start and end and slack):
             problems.append(f"no path reported for unit {name}")
             continue
-        paths[name] = (start.group(1), end.group(1), float(slack.group(1)))
+        paths[name] = (short(start.group(1)), short(end.group(1)), float(slack.group(1)))
     if not paths:
         problems.append("no unit paths in the timing report")
 
     lines = [f"# Synthesis of {args.top}", ""]
     lines += ["ASAP7 RVT cells at the slow corner (SS), clock 2.5 ns. The netlist is unplaced and unbuffered,",
               "so high-fanout nets are slow. Resets are unbuffered before placement, so only data pins are",
-              "timed (rst_n is a false path). Times in ps.", ""]
+              "timed (rst_n is a false path). Times in ps. Flops are named after a net next to them",
+              "(Yosys autoname), shortened to that net; timing.txt has the full names.", ""]
     lines += ["## Cells per unit", "", "| Unit | Cells | Flops | Macros |", "|---|---:|---:|---|"]
     for name, cells, flops, macros in rows:
         text = ", ".join(f"{count} {macro}" for macro, count in sorted(macros.items())) or "none"
