@@ -23,7 +23,7 @@ export CI_WIDE_JOBS=$((cores >= 8 ? 4 : (cores >= 2 ? 2 : 1)))
 # line, so most of its objects come from the cache.
 if command -v ccache >/dev/null; then
   export OBJCACHE=ccache
-  export CCACHE_DIR=$PWD/$BUILD/ccache
+  export CCACHE_DIR=$(realpath -m "$BUILD/ccache")
   export CCACHE_BASEDIR=$PWD
   export CCACHE_NOHASHDIR=1
   export CCACHE_MAXSIZE=20G
