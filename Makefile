@@ -51,9 +51,9 @@ print-tests:
 ci:
 	scripts/ci.sh
 
-# The CI run gives the largest builds more compile jobs because they are on its critical path
+# The CI run gives the largest builds and the elaboration more jobs, they are on its critical path
 ifneq ($(CI_WIDE_JOBS),)
-test-top test-pke-smoke test-engine-sign test-seq ci-check-elab: JOBS := $(CI_WIDE_JOBS)
+test-top test-pke-smoke test-rot test-engine-sign test-seq ci-check-elab: JOBS := $(CI_WIDE_JOBS)
 endif
 
 # A check whose exit status is its verdict, as one goal of the CI run

@@ -7,7 +7,7 @@ rm -rf "$BUILD/logs"
 mkdir -p "$BUILD/logs"
 
 # Two build jobs per check on four cores or more, otherwise one check per core. The
-# four largest builds take more jobs.
+# largest builds take more jobs.
 cores=$(nproc)
 if [ "$cores" -ge 4 ]; then
   jobs=2
@@ -33,7 +33,7 @@ fi
 # mutant after the run of its own bench
 lint=(lint-verilator lint-slang lint-format)
 tests=$(make --no-print-directory -s print-tests)
-first=(test-top test-pke-smoke test-engine-sign test-seq ci-check-elab test-mmul test-mmul-w16 test-dispatch test-dma)
+first=(test-top test-pke-smoke test-rot test-engine-sign test-seq ci-check-elab test-mmul test-mmul-w16 test-dispatch test-dma)
 rest=()
 for test in $tests; do
   case " ${first[*]} " in
