@@ -21,14 +21,14 @@ module msl_engine
   end
 
   always_ff @(posedge clk) begin
-    eng.start       <= mix[0];
-    eng.start_ctx   <= mix[1];
-    eng.busy        <= mix[2];
-    eng.run_ctx     <= mix[3];
-    eng.done        <= mix[4];
-    eng.done_ctx    <= mix[5];
-    eng.done_status <= eng_status_e'(mix[8:6]);
-    eng.remaining   <= REMAINING_BITS'(mix[33:14]);
+    eng.start        <= mix[0];
+    eng.start_ctx    <= mix[1];
+    eng.busy         <= mix[2];
+    eng.run_ctx      <= mix[3];
+    eng.done         <= mix[4];
+    eng.done_ctx     <= mix[5];
+    eng.done_status  <= eng_status_e'(mix[8:6]);
+    eng.remaining    <= REMAINING_BITS'(mix[33:14]);
     eng.zeroize_done <= mix[42:41];
     for (int bank = 0; bank < CTX_BANKS; bank++) eng.st_rd_data[bank] <= mix ^ WORD_BITS'(bank);
   end
