@@ -9,12 +9,13 @@ design = sys.argv[2]
 text = timing_file.read_text(errors="replace")
 problems = []
 
-cells = re.findall(r"^CELLS (\S+) (\d+) (\d+) (\d+)$", text, re.M)
+total = re.search(r"^CELLS total (\d+)$", text, re.M)
+cells = re.findall(r"^UNIT (\S+) (\d+) (\d+)$", text, re.M)
 wns = re.search(r"^wns max (\S+)", text, re.M)
 tns = re.search(r"^tns max (\S+)", text, re.M)
 area = re.search(r"^Design area (.*)$", text, re.M)
-if not cells:
-    problems.append("no cell counts")
+if not (total and cells):
+    problems.append("no cell or flop counts")
 if not (wns and tns):
     problems.append("design WNS or TNS missing")
 if "SECTION end" not in text:
@@ -38,10 +39,12 @@ if not paths:
 lines = [f"# {design} after global placement", "",
          "ASAP7 at the slow corner (WC), clock 2.5 ns, after global placement and the flow's repair_design,",
          "with parasitics estimated from placement. Times in ps.", ""]
-lines += [f"Design area {area.group(1) if area else 'missing'}.", "",
-          "## Cells per unit", "", "| Unit | Cells | Flops | Macros |", "|---|---:|---:|---:|"]
-for unit, count, flops, macros in cells:
-    lines.append(f"| {unit} | {count} | {flops} | {macros} |")
+lines += [f"Design area {area.group(1).rstrip('.') if area else 'missing'}, {total.group(1) if total else 'missing'} cells.",
+          "", "## Flops and macros per unit", "",
+          "The flow flattens the design, so only registers and macros keep the unit in their names.", "",
+          "| Unit | Flops | Macros |", "|---|---:|---:|"]
+for unit, flops, macros in cells:
+    lines.append(f"| {unit} | {flops} | {macros} |")
 lines += ["", "## Worst path per unit", "",
           f"Design WNS {wns.group(1) if wns else 'missing'} ps, TNS {tns.group(1) if tns else 'missing'} ps.", "",
           "| Unit | Startpoint | Endpoint | Slack |", "|---|---|---|---:|"]

@@ -17,27 +17,33 @@ proc unit_of {name} {
   return top
 }
 
-array set unit_cells {}
+# Only registers and macros keep their hierarchical names after the flow's flattening, so cells are
+# counted for the design and flops and macros per unit
 array set unit_flops {}
 array set unit_macros {}
+set cell_count 0
 foreach cell [get_cells *] {
-  set unit [unit_of [get_full_name $cell]]
+  incr cell_count
   set ref [get_property $cell ref_name]
-  foreach counter {unit_cells unit_flops unit_macros} {
-    if {![info exists ${counter}($unit)]} {
-      set ${counter}($unit) 0
-    }
-  }
-  incr unit_cells($unit)
+  set counter ""
   if {[string match DFF* $ref]} {
-    incr unit_flops($unit)
+    set counter unit_flops
+  } elseif {[string match fake* $ref]} {
+    set counter unit_macros
   }
-  if {[string match fake* $ref]} {
-    incr unit_macros($unit)
+  if {$counter ne ""} {
+    set unit [unit_of [get_full_name $cell]]
+    foreach name {unit_flops unit_macros} {
+      if {![info exists ${name}($unit)]} {
+        set ${name}($unit) 0
+      }
+    }
+    incr ${counter}($unit)
   }
 }
-foreach unit [lsort [array names unit_cells]] {
-  puts "CELLS $unit $unit_cells($unit) $unit_flops($unit) $unit_macros($unit)"
+puts "CELLS total $cell_count"
+foreach unit [lsort [array names unit_flops]] {
+  puts "UNIT $unit $unit_flops($unit) $unit_macros($unit)"
 }
 
 set endpoints [all_registers -data_pins]
@@ -48,7 +54,8 @@ foreach macro [get_cells -quiet -filter "ref_name =~ fake*" *] {
 }
 array set unit_pins {}
 foreach pin $endpoints {
-  set unit [unit_of [get_full_name $pin]]
+  regsub {/[^/]+$} [get_full_name $pin] {} instance
+  set unit [unit_of $instance]
   lappend unit_pins($unit) $pin
 }
 foreach unit [lsort [array names unit_pins]] {
