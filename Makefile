@@ -8,7 +8,7 @@ SLANG ?= slang
 TOP_F := rtl/msl_pke.f
 TOP_CHK_F := rtl/msl_pke_chk.f
 
-.PHONY: all ci print-tests lint lint-verilator lint-slang lint-format elab test mutants synth help
+.PHONY: all ci print-tests lint lint-verilator lint-slang lint-format elab elab-dpu test mutants synth help
 all: lint test elab
 
 help:
@@ -24,7 +24,7 @@ test: $(TESTS)
 	@python3 scripts/summary.py $(BUILD) $(TESTS)
 
 # LINT
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-rot lint-format
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall --top-module msl_pke rtl/lint/verilator.vlt -f $(TOP_F) -f $(TOP_CHK_F)
@@ -38,7 +38,9 @@ lint-format:
 	done; exit $$status
 
 # ELABORATION
-elab:
+elab: elab-dpu elab-rot
+
+elab-dpu:
 	scripts/elab.sh $(BUILD)/elab $(JOBS)
 
 # MUTANTS
@@ -53,7 +55,7 @@ ci:
 
 # The CI run gives the largest builds and the elaboration more jobs, they are on its critical path
 ifneq ($(CI_WIDE_JOBS),)
-test-top test-pke-smoke test-rot test-engine-sign test-seq ci-check-elab: JOBS := $(CI_WIDE_JOBS)
+test-top test-pke-smoke test-rot test-engine-sign test-seq ci-check-elab-dpu: JOBS := $(CI_WIDE_JOBS)
 endif
 
 # A check whose exit status is its verdict, as one goal of the CI run

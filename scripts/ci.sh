@@ -31,9 +31,9 @@ fi
 
 # Longest builds first, then the remaining tests, the lint checks and the mutants, each
 # mutant after the run of its own bench
-lint=(lint-verilator lint-slang lint-format)
+lint=(lint-verilator lint-slang lint-rot lint-format)
 tests=$(make --no-print-directory -s print-tests)
-first=(test-top test-pke-smoke test-rot test-engine-sign test-seq ci-check-elab test-mmul test-mmul-w16 test-dispatch test-dma)
+first=(test-top test-pke-smoke test-rot test-engine-sign test-seq ci-check-elab-dpu ci-check-elab-rot test-mmul test-mmul-w16 test-dispatch test-dma)
 rest=()
 for test in $tests; do
   case " ${first[*]} " in
@@ -56,4 +56,4 @@ for check in "${lint[@]}"; do
 done
 
 make --no-print-directory -k -j "$slots" -f Makefile -f "$BUILD/mutant_rules.mk" "${goals[@]}" $mutant_goals
-python3 scripts/summary.py "$BUILD" "${lint[@]}" elab $tests $mutants
+python3 scripts/summary.py "$BUILD" "${lint[@]}" elab-dpu elab-rot $tests $mutants
