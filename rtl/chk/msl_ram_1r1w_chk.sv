@@ -18,11 +18,17 @@ module msl_ram_1r1w_chk #(
   write_address_known :
   assert property (@(posedge clk) wr_en |-> !$isunknown(wr_addr));
 
+  // The wrapper has no reset, so the first edge samples the enables at their power-up
+  // values. The range checks start one edge later, once the owner's reset has cleared them.
+  logic armed = 1'b0;
+
+  always_ff @(posedge clk) armed <= 1'b1;
+
   read_address_in_range :
-  assert property (@(posedge clk) rd_en |-> (32'(rd_addr) < DEPTH));
+  assert property (@(posedge clk) armed && rd_en |-> (32'(rd_addr) < DEPTH));
 
   write_address_in_range :
-  assert property (@(posedge clk) wr_en |-> (32'(wr_addr) < DEPTH));
+  assert property (@(posedge clk) armed && wr_en |-> (32'(wr_addr) < DEPTH));
 
 endmodule
 

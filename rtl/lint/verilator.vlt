@@ -8,6 +8,8 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/if/*"
 lint_off -rule SYMRSVDWORD -file "rtl/if/msl_eng_if.sv" -match "*abort*"
 // Checkers are bound with whole buses and each property reads only the fields it needs
 lint_off -rule UNUSEDSIGNAL -file "rtl/chk/*"
+// The RAM checker arms its range checks after the first clock edge from a declared start value, because the wrapper has no reset
+lint_off -rule PROCASSINIT -file "rtl/chk/msl_ram_1r1w_chk.sv"
 // The occupancy bound is constant when DEPTH + 1 is a power of two, and kept for the other depths
 lint_off -rule CMPCONST -file "rtl/chk/msl_fifo_chk.sv"
 // The beat record is delayed whole into the window stage, which reads only some fields, and synthesis drops the rest
