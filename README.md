@@ -6,13 +6,19 @@ host queue pairs, each bound to a PCIe function (a PF and 63 VFs). The block's
 point is exact timing: no control decision, memory address or AXI transaction
 depends on a key, nonce or operand value.
 
-The register, descriptor and completion formats are specified in
-`doc/interface.rst`. The design review table is in `doc/design_review.rst`.
+Two builds come from one source. `msl_pke` is the DPU build. `msl_pke_rot` is
+the root-of-trust build for the boot security processor: one engine, no queues
+or DMA, operands in a window on the AXI4-Lite port, and key slots loaded from
+a fuse port.
+
+The register, descriptor and completion formats of both builds are specified
+in `doc/interface.rst`. The multiplier's design is in `doc/multiplier.rst`,
+and the design review table in `doc/design_review.rst`.
 
 ## Block diagram
 
 ```
- AXI4-Lite slave --> msl_regs --queue config--> msl_qm --jobs--> msl_dispatch --stage/start/abort--> msl_engine x4
+ AXI4-Lite slave --> msl_regs --queue config--> msl_qm --jobs--> msl_dispatch --stage/start/abort--> msl_engine x NUM_ENGINES
  flr_req           |    function reset bus     |  ^              |  |   ^   ^      <--done/remaining--    seq, mmul,
  func_enable ----->+--> (qm, dma, dispatch,    |  +----end-------+  |   |   |                           addsub, scalar,
  flr_done <--------+     key store; acks back) |                    |   |   |                           opram
@@ -20,6 +26,11 @@ The register, descriptor and completion formats are specified in
                                                v            and     v   |
  AXI4 master (128b, AxUSER = function) <==== msl_dma <=== result ===+   +-- msl_entropy <-- entropy stream
  irq stream <-- msl_qm
+
+ msl_pke_rot:
+ AXI4-Lite slave --> msl_rot_regs (descriptor, doorbell, irq) --job--> msl_rot_job_mux --> msl_dispatch --> msl_engine x 1
+                     msl_rot_window (4 KiB) <--stage/unload-- msl_rot_stage_rd, msl_rot_unload_wr
+ fuse port --> msl_rot_fuse (KEY_LOAD jobs after reset) --job--^            msl_keystore, msl_entropy as above
 ```
 
 ## Layout
@@ -29,31 +40,42 @@ The register, descriptor and completion formats are specified in
 | `rtl/pkg`, `rtl/if` | shared package, generated curve and microcode packages, unit interfaces |
 | `rtl/host` | register block, queue manager, DMA, dispatcher, key store, entropy buffer |
 | `rtl/engine` | sequencer, Montgomery multiplier, add/subtract unit, scalar unit, operand RAM |
-| `rtl/ucode` | microcode source of the engine programs |
-| `rtl/top` | `msl_pke`, the DPU build |
+| `rtl/ucode` | microcode sources of the engine programs |
+| `rtl/top`, `rtl/rot` | `msl_pke`, and `msl_pke_rot` with its register front end, window and fuse loader |
+| `rtl/lib` | RAM wrappers and FIFO |
 | `rtl/chk` | bound checker modules with the concurrent assertions |
-| `rtl/msl_pke.f` | file list of the whole design (`rtl/msl_pke_chk.f` adds the checkers) |
-| `dv` | unit benches, top-level testbench, reference model, DPI-C on OpenSSL |
-| `sw/msl_pke_regs.h` | register header for software |
-| `scripts` | microcode assembler, curve constant generator, CI and mutant scripts |
+| `rtl/msl_pke.f`, `rtl/msl_pke_rot.f` | file lists of each build (`*_chk.f` add the checkers) |
+| `dv` | unit benches, top-level testbenches, reference model, DPI-C on OpenSSL, mutant table |
+| `formal` | constant-time self-composition of the engine (SymbiYosys) |
+| `syn` | synthesis, timing and placement scripts, one config and SDC |
+| `sw/msl_pke_regs.h` | register header for software, both builds |
+| `scripts` | microcode assembler, curve constant generator, CI, mutant and report scripts |
 
 ## Running
 
 The test command is `make ci`. It runs `lint` (Verilator -Wall and slang on
-`msl_pke`, waivers with their reasons in `rtl/lint/verilator.vlt`, and a
-Verible format check), `elab` (Yosys read_slang: no latch, combinational loop,
-undriven or multiply driven net), every test target and the active mutants,
-and ends with a line `N passed, N failed`. Single targets are `make lint`,
-`make elab`, `make test`, `make mutants` and the unit targets listed below.
+both builds, waivers with their reasons in `rtl/lint/verilator.vlt`, and a
+Verible format check), `elab` (Yosys read_slang on both builds: no latch,
+combinational loop, undriven or multiply driven net), every test target and
+the 30 mutant rows as one scheduled make run, and ends with a line
+`N passed, N failed`. Single targets are `make lint`, `make elab`,
+`make test`, `make mutants` and the test targets listed below. Verilator
+builds go through ccache, with the cache inside the build folder.
 
-Tools: Verilator 5.052, Yosys with read_slang, slang, Verible, OpenSSL
-libcrypto (`libssl-dev`) and Python `cryptography`. `.ci/run` installs the
-last two.
+Targets outside `make ci`: `test-top-long`, `test-engine-rsa-long`,
+`formal-ct`, `formal-ct-ci`, `formal-ct-sim`, `synth` (the full `msl_pke`),
+`synth-host`, `synth-engine`, `synth-mmul`, `synth-dma` and `pnr-engine`.
+
+Tools: Verilator 5.052, Yosys with read_slang, slang, Verible, SymbiYosys,
+the OpenROAD flow with ASAP7 (for `syn`), OpenSSL libcrypto (`libssl-dev`),
+ccache and Python `cryptography`. `.ci/run` installs the last three.
 
 ## What works
 
-The path from doorbell to completion runs P-256 ECDSA sign on any of the four
-engines, with the private key inline in the input buffer or in a key slot.
+The DPU build runs P-256 ECDSA sign from doorbell to completion on any of
+`NUM_ENGINES` engines (1 to 4, default 4), with the private key inline in the
+input buffer or in a key slot, and KEY_LOAD of P-256 keys. The root-of-trust
+build runs the same jobs with keys loaded from fuses.
 
 - Registers: 64 pages of 4 KiB, queue blocks live in the bound function's
   page, PF-only binding, weights, caps and key-slot commands, the accept and
@@ -62,48 +84,69 @@ engines, with the private key inline in the input buffer or in a key slot.
 - Queue manager: weighted round-robin over 64 queues with per-queue and
   per-function caps, CQ space reserved at fetch with the size - 1 rule, a
   16-entry job table, completions in ring order with the phase bit,
-  DESC_ERROR, completion-write errors with DROPPED, interrupt requests.
+  DESC_ERROR, completion-write errors with DROPPED, interrupt requests. A job
+  is in flight for tamper from its fetch decision until its completion is
+  taken for writing.
 - DMA: AXI4 master with 16 reads and 8 writes outstanding, bursts split at
   4 KiB, one ID per job, big-endian fields of 1 to 512 bytes at any byte
   address, error reporting per word, void and busy IDs for early ends, and
   function reset with zero-strobe beats and a wait for every B response.
 - Dispatcher: decode of every opcode with the specified check order, key-slot
   checks with generations, KEY_LOAD of P-256 keys from the PF, staging with
-  the range check 0 < d < n, entropy staging, dispatch to the context that
-  starts soonest, double buffering, unload, early ends that hold the context
-  until late read data has returned, function reset and tamper.
+  the range check 0 < d < n, entropy staging, double buffering, unload, early
+  ends, function reset and tamper. Each engine is scored by when a new job
+  could start on it, counting the programs already waiting for it, so a job
+  never queues behind a long one when another engine starts sooner.
 - Key store: 32 slots of 384 words, zeroization of all slots in under 512
   cycles, generation counts, reservations for KEY_LOAD.
 - Engine: word-serial CIOS Montgomery multiplier for moduli up to 4,096 bits
-  with 14 product slots, eight lanes and result forwarding, the 512-bit
-  add/subtract/select unit with table scan and canonicalization, the scalar
-  unit with blinding and Booth digits, the operand RAM with two contexts, and
-  the microcoded sequencer with its scoreboard. The P-256 sign program takes
-  its nonce and blinding word from staged entropy and has a fixed length.
+  with 14 product slots, eight lanes and result forwarding. Its accumulator
+  and B operand rows are RAM (`msl_ram_1r1w`, tiled from `fakeregfile_128x64`
+  on ASAP7) behind a registered slot pick, with valid bits per row, a
+  same-edge bypass and a scrub after every clear. The 512-bit add/subtract
+  unit forwards its own results into dependent commands. The scalar unit
+  blinds ECC scalars and CRT exponents and recodes them into Booth digits,
+  nibbles or 2-bit digits. The operand RAM has two contexts, and the
+  microcoded sequencer its scoreboard.
+- Programs: P-256 sign (fixed 50,000 cycles). On the engine, not yet reachable
+  through the dispatcher: RSA_PUBLIC at 2,048, 3,072 and 4,096 bits and
+  RSA_CRT_SIGN at 2,048 and 3,072 bits, with exponent blinding, full table
+  scans and the verify-after-sign fault check.
+- Root-of-trust build: register front end with one descriptor and one
+  completion block, doorbell, busy and done status, `irq` with enable and
+  write-one-to-clear status, a 4 KiB operand window that refuses writes while
+  a job uses it, and a fuse loader that runs a KEY_LOAD for each fuse image
+  before the block reports READY.
 
-Every other opcode and size passes decode and completes NOT_SUPPORTED.
+Every other opcode and size completes NOT_SUPPORTED after decode.
 
 ## Tests
 
 | target | what it runs |
 |---|---|
 | `test-top` | class-based testbench of `msl_pke` with the reference model and scoreboard: registers, decode statuses, rings and phase, DESC_ERROR, completion-write errors, disable and rebind, FLR, reset in mid-traffic, backpressure, key slots, P-256 sign, constant time, random traffic |
+| `test-top-long` (outside CI) | the same testbench: four-engine scaling against a one-engine build, FLR and tamper at every stage of a job |
 | `test-pke-smoke` | a short top-level run with one of each job kind |
+| `test-rot` | `msl_pke_rot` with a model: fuse loading with read errors and bad keys, sign with inline and fuse keys, window and doorbell writes during a job, irq, tamper in mid-job and mid-load, first access after reset |
 | `test-engine-sign` | one engine through its staging port, P-256 sign against OpenSSL over 64 random keys and the edge values |
-| `test-seq`, `test-ucode-model` | sequencer hazards, aborts and the fault check on the real units; the microcode on Python integers |
-| `test-mmul`, `test-mmul-w16` | the multiplier against OpenSSL BN at 256 to 4,096 bits, and at 16-bit words with two lanes |
+| `test-ct-pair` | two engines signing P-256 side by side on different keys and entropy, every control and handshake signal compared each cycle by a concurrent assertion |
+| `test-engine-rsa`, `test-engine-rsa-long` (outside CI) | RSA public and CRT sign at the engine ports against OpenSSL `BN_mod_exp`: one key per size and the edge values, and 64 keys per size |
+| `test-seq`, `test-ucode-model`, `test-ucode-model-rsa` | sequencer hazards, aborts and the fault check on the real units; the P-256 and RSA microcode on Python integers |
+| `test-mmul`, `test-mmul-w16` | the multiplier against OpenSSL BN at 256 to 4,096 bits, and at 16-bit words with two lanes: chains, bypass, aborts in every slot state, storage cleared after done and abort |
 | `test-addsub`, `test-addsub-w16`, `test-scalar`, `test-scalar-w16`, `test-opram` | the datapath units against Python integers |
-| `test-regs`, `test-qm`, `test-dma`, `test-entropy`, `test-dispatch`, `test-keystore` | the host units with models of their neighbours |
+| `test-regs`, `test-qm`, `test-dma`, `test-entropy`, `test-dispatch`, `test-dispatch-one-engine`, `test-keystore` | the host units with models of their neighbours |
 | `test-ossl-dpi` | the OpenSSL DPI-C library against known answers |
 
-Signatures produced by `test-top` and `test-engine-sign` are verified again by
-Python `cryptography` inside the target.
+Signatures produced by `test-top`, `test-rot`, `test-engine-sign` and
+`test-engine-rsa` are verified again by Python `cryptography` inside the
+target. Every bench ends a hang with a failing verdict from its own cycle
+watchdog.
 
 `make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the
-tree and runs the row's test target. The rows are deliberate test bugs, 30
-one-line faults drawn with `shuf`, half in control logic. In the last run 23
-were killed and 7 survived. The survivors are listed in
-`dv/known_failures.txt` with their reasons and count as known failures.
+tree and runs the row's unit bench. The rows are deliberate test bugs, 30
+one-line faults drawn with `shuf`, half in control logic. In the last CI run
+@@MUTANTS@@ The survivors are listed in `dv/known_failures.txt` with their
+reasons and count as known failures.
 
 ## Measured figures
 
@@ -111,86 +154,114 @@ were killed and 7 survived. The survivors are listed in
 |---|---|---|---|
 | P-256 ECDSA sign, dispatch to done, one engine | at most 60,000 cycles, zero spread | 50,000 cycles, spread 0 over 77 jobs (64 random keys and the edge values) | `test-engine-sign` |
 | P-256 signatures checked by Python `cryptography` | every signature | 76 of 76 | `test-engine-sign` |
-| P-256 sign at the ports, first operand read to first result write | at most 60,000 cycles, zero spread | 50,036 cycles, spread 0 over the 8 edge keys and 2 random keys | `test-top` (ctime) |
-| P-256 sign, doorbell to completion | none | 50,247 cycles | `test-top` (ctime) |
-| AXI request sequence of a P-256 sign over keys | identical | identical | `test-top` (ctime) |
-| `flr_done` after `flr_req`, VF with reads outstanding, and PF | within 2,000 cycles | 578, 391 | `test-top` (flr) |
+| P-256 sign program, end of work before padding | none | @@SEQEND@@ | `test-seq` |
+| P-256 sign at the ports, first operand read to first result write | at most 60,000 cycles, zero spread | @@CTIME@@ | `test-top` (ctime) |
+| AXI request sequence of a P-256 sign over keys | identical | @@CTAXI@@ | `test-top` (ctime) |
+| Control and handshakes of two engines signing different keys | equal every cycle | equal over 6 pairs (random keys, d = 1, n - 1, n - 2, all-ones and all-zero entropy) | `test-ct-pair` |
+| P-256 sign, root-of-trust build, dispatch to done | same as the DPU build | 50,000 cycles, spread 0 over 9 runs | `test-rot` |
+| Four engines over one, P-256 signs from 16 queues on 4 functions | at least 3.6 | @@SCALE@@ | `test-top-long` (scaling) |
+| Jobs per million cycles with model engines of 6,600 cycles, 4 and 1 engines | none | 603 and 151 (ratio 3.99) | `test-dispatch`, `test-dispatch-one-engine` |
+| `flr_done` after `flr_req`, worst over the job stages | within 2,000 cycles | @@FLR@@ | `test-top-long` (flr_stages) |
+| Dispatcher function-reset acknowledgement, worst over running, staged and queued jobs, and unloading with write data held 1,000 cycles | within 2,000 cycles | 389, 1,141 | `test-dispatch` |
+| RSA-2048 CRT sign, start to done, one engine | at most 200,000 cycles, zero spread | 218,000 cycles, spread 0 over 9 jobs | `test-engine-rsa` |
+| RSA-3072 CRT sign, start to done | zero spread | 816,500 cycles, spread 0 | `test-engine-rsa` |
+| RSA public at 2,048, 3,072 and 4,096 bits, start to done | zero spread | 18,700, 38,800 and 67,600 cycles, spread 0 | `test-engine-rsa` |
 | Multiplier issue interval, independent 256-bit products | 4 cycles | 4.00 | `test-mmul` |
 | Multiplier issue interval, independent 1,024-bit products | 64 cycles | 64.00 | `test-mmul` |
 | Multiplier quotient loop | at most 7 cycles | 7 | `test-mmul` |
 | 256-bit product, issue to dependent issue | at most 36 cycles | 36 | `test-mmul` |
+| Lone 256-bit product, accept to write-back | at most 36 cycles | 41 | `test-mmul` |
 | Dependent 1,024-bit product, start after producer's last iteration | at most 6 cycles | 19 | `test-mmul` |
 | Idle lane cycles between back-to-back 1,024-bit products | at most 1 | 0 | `test-mmul` |
-| Add/subtract, issue to dependent issue, 256-bit operands | at most 6 cycles | 6 | `test-addsub` |
-| Add/subtract, issue to dependent issue, 512-bit operands | at most 6 cycles | 9 | `test-addsub` |
+| Add/subtract, producer issue to the dependent's first read, 256 and 512 bits | at most 6 cycles | 4, 6 | `test-addsub` |
 | Context zeroization | 128 cycles | 128 write cycles, done 129 cycles after the request | `test-opram` |
 | Zeroization of all 32 full slots (command, PF FLR) | at most 512 cycles | 387, 391 | `test-keystore` |
 | READY after reset | at most 1,024 cycles | 390 | `test-pke-smoke` |
 | Reads and writes outstanding on AXI | 16 and 8 | 16 and 8 | `test-dma` |
-| Dispatcher function-reset acknowledgement (running, staging, unloading) | within 2,000 cycles | 135, 335, 1,149 | `test-dispatch` |
+| `make ci` on 8 cores, from a clean clone | aim 30 minutes | @@CITIME@@ | `.ci/run` |
 
-The P-256 sign program finishes its work after 43,895 cycles (`test-seq`)
-and is padded to a fixed 50,000 cycles, so the count cannot depend on when
-the work ends. The blinded scalar is split into three parts against G,
-2^108·G and 2^216·G, not two, because the two-part schedule measured about
-61,000 cycles in the program's timing model.
+The P-256 sign program is padded to a fixed 50,000 cycles, so the count
+cannot depend on when the work ends. The blinded scalar is split into three
+parts against G, 2^108·G and 2^216·G, not two, because the two-part schedule
+measured about 61,000 cycles in the program's timing model.
+
+### Synthesis and placement
+
+Before placement only data pins are timed, and high-fanout nets are not yet
+buffered, so the unplaced slacks below name the nets to buffer or replicate
+rather than logic depth. All figures are ASAP7 RVT at the slow corner with a
+2.5 ns clock.
+
+| unit | cells | flops | macros | worst slack, ps | make target |
+|---|---|---|---|---|---|
+| `msl_regs` | 75,944 | 11,844 | none | -35,012 (unplaced) | `synth-host` |
+| `msl_qm` | 84,109 | 8,455 | none | -8,272 (unplaced) | `synth-host` |
+| `msl_dma` | 35,981 | 6,751 | none | -7,455 (unplaced) | `synth-host` |
+| `msl_dispatch` | 40,684 | 7,158 | none | -6,772 (unplaced) | `synth-host` |
+| `msl_keystore` | 32,069 | 4,048 | 16 `fakeram7_256x256` | -8,953 (unplaced) | `synth-host` |
+| `msl_entropy` | 9,546 | 2,071 | none | -2,456 (unplaced) | `synth-host` |
+| `msl_dma` placed, with the flow's repair | 38,792 | 6,746 | none | 0 (met, worst path 516 ps slack) | `pnr-engine PNR_DESIGN=msl_dma` |
+
+Multiplier modules alone (`synth-mmul`, unplaced): lane -314, quotient path
+-1,375 (register to register -65), low product -488, accumulator -16,204
+(an unbuffered bank-select decode), resolve -5,098, B rows met.
 
 ## Known issues
 
 Each line is a failing test, a missed target or a feature not built yet.
 
-- Add/subtract latency for 512-bit operands is 9 cycles against the target
-  of 6 (`test-addsub`, case `latency_add_512`). A 512-bit value with its
-  guard word is nine words, which takes four operand reads and two writes on
-  eight banks. Operands of up to seven data words meet the target.
+- RSA-2048 CRT sign takes 218,000 cycles against the target of 200,000
+  (`test-engine-rsa`, case `rsa_sign_2048_budget`). The two interleaved
+  chains issue a product every 146 cycles per chain, set by the 7-cycle
+  quotient loop and the 19-cycle dependent start. With a 6-cycle dependent
+  start the schedule estimate is about 192,000.
+- RSA is not reachable at the top level: the dispatcher completes
+  RSA_CRT_SIGN and RSA_PUBLIC NOT_SUPPORTED and has no m < N or e check yet.
+  RSA-4096 CRT sign is not in the ROM, because its length (about 1.4 million
+  cycles) does not fit the 20-bit remaining count. KEY_LOAD of RSA keys has
+  no program: its n' values need a 64-bit product written back, which no unit
+  has yet.
+- The RSA verify uses e's whole 4-byte field (16 two-bit windows, about 8,000
+  cycles at RSA-2048), not e's bit length.
 - A dependent 1,024-bit product starts 19 cycles after its producer's last
   iteration against the target of 6 (`test-mmul`, case
-  `mmul-figure-dependent-start-1024`). The consumer copies the finished rows
-  and would have to take the result as it streams out.
-- A lone 256-bit product takes 41 cycles from accept to write-back
-  (`test-mmul`, case `mmul-figure-latency-256-alone`). The bench holds this
-  stricter figure to the 36-cycle target; a dependent chain meets 36.
-- The multiplier does not close timing at 2.5 ns in the per-module synthesis
-  (`make synth-mmul`, ASAP7 slow corner, unplaced): the quotient path's third
-  stage misses by 1,375 ps and the resolve stage by about 5 ns, mostly
-  unbuffered control fanout. The whole multiplier did not finish synthesis.
-  The rest of the engine and the host units have not been synthesized, except
-  the DMA (`make synth-dma`, +820 ps).
-- `msl_mmul.sv` is about 1,100 lines and should be split, and its
-  accumulators and product slots (about 150 kbit per engine) are flops.
-- ECDSA verify, EC keygen, ECDH, X25519, RSA CRT sign, RSA public, P-384,
-  P-521 and KEY_LOAD of other key types have no program yet and complete
-  NOT_SUPPORTED. The point-coordinate range checks belong to those programs.
-- The root-of-trust build `msl_pke_rot` is not built.
-- The constant-time proof by self-composition (SymbiYosys), the `coverage`,
-  `formal`, `synth` and `pnr` targets and the Murphi models are not built.
-  The engine elaborates at 16-bit words and two lanes, but the P-256 program
-  is for 64-bit words only.
-- Four-engine scaling on P-256 signs (target 3.6 times one engine) has not
-  been measured at the top level.
-- The FLR cleanup within 2,000 cycles is measured for three cases only
-  (`test-top` flr and keyslot: 578 cycles for a VF with reads outstanding,
-  391 for the PF, 19 during a KEY_LOAD) and in the dispatcher bench, not yet
-  with every stage of a job on every engine.
-- The top-level constant-time run in CI takes the 8 edge keys and 2 random
-  keys. The 64 random keys run at the engine level (`test-engine-sign`) and,
-  by hand, at the top level with `TOP_TB_PLUSARGS=+CT_KEYS=64`.
+  `mmul-figure-dependent-start-1024`). Streaming the resolving result into
+  the consumer is not built. The plan's floor with this pipeline is 8.
+- A lone 256-bit product takes 41 cycles from accept to write-back against
+  36 (`test-mmul`, case `mmul-figure-latency-256-alone`). The plan's
+  structural best is about 38.
+- The multiplier's A operand rows and result rows are still flops (about
+  27 kbit per engine), `msl_mmul.sv` is about 1,230 lines and is not split,
+  and the quotient path's three-stage split is not built.
+- Timing at 2.5 ns is not met in the unplaced netlists (table above). The
+  engine has not finished synthesis and has not been placed (`synth-engine`
+  stopped in memory optimization of the multiplier's flop arrays), so `make
+  synth` of the whole `msl_pke` has not been run. Only `msl_dma` has been
+  placed.
+- The constant-time proof (`make formal-ct`, depth 920; `make formal-ct-ci`,
+  depth 24) has no result: the two-engine model at 16-bit words does not get
+  through Yosys preparation in 10 GB (out of memory after about 35 minutes).
+  The operand RAM rows and the scalar unit's register size need parameters to
+  make the model small, and `msl_engine` does not pass the multiplier's slot
+  parameters through yet. The same property runs as a concurrent assertion in
+  `test-ct-pair`.
+- @@LONGFAIL@@
+- Two FLRs at once are served one after the other, so with slow memory the
+  second one's `flr_done` could pass 2,000 cycles.
+- ECDSA verify, EC keygen, ECDH, X25519, P-384, P-521 and KEY_LOAD of other
+  key types have no program yet and complete NOT_SUPPORTED. The
+  point-coordinate range checks belong to those programs.
+- Mixed RSA-4096 and P-256 traffic across queues has not been measured,
+  because RSA is not dispatched yet.
 - Z^-1 in the sign program is not blinded. k^-1 is computed as (k b)^-1 b
   with b from the blinding word.
-- The queue manager keeps one descriptor read outstanding and picks a queue
-  at most every 4 cycles. The dispatcher stages and unloads one job at a
-  time, and its range check knows only the P-256 order.
-- Seven mutants survive (rows 6, 7, 10, 21, 22, 23 and 31 of the mutant
-  table), each with its reason in `dv/known_failures.txt`. Rows 21 and 22
-  are waived as equivalent by argument, not proved with eqy or mcy. The others
-  need new test cases.
-- Only some benches have a cycle watchdog. A mutant that hangs the others is
-  stopped by the mutant script's wall-clock limit and counts as a survivor,
-  not a kill.
-- `make ci` took 25 minutes on 8 cores from a clean clone (`.ci/run`),
-  against the aim of ten. Most of it is the Verilator builds of the full
-  engine, the elaboration and the 30 mutant builds.
-- `make elab` checks every module once: the top is read with the engine's
-  plain-port leaf modules as black boxes, and one engine is read whole.
-  Combinational loops across module boundaries are found by Verilator in
-  `make lint`, not by Yosys.
+- Mutant survivors: row 7 (a reset value that every allocation overwrites),
+  and rows 23 and 31, argued equivalent in `dv/known_failures.txt` but not
+  proved with eqy or mcy. Rows 21 and 22 are waived as equivalent by
+  argument.
+- `make ci` aims at 30 minutes on 8 cores (@@CITIME@@). The two largest items
+  are the `msl_pke` builds of `test-top` and `test-pke-smoke`, which could
+  share one build. On 2 cores it is estimated, not measured, at @@CI2@@.
+- `make elab` reads each top with the engine's plain-port leaf modules as
+  black boxes and one engine whole. Combinational loops across module
+  boundaries are found by Verilator in `make lint`, not by Yosys.
