@@ -1,5 +1,6 @@
 # Synthesis of msl_pke with the RAM wrappers on ASAP7 macros, and setup timing of the unplaced netlist
-# (not part of test). synth-host stands a stub in for the engines, synth-engine takes one engine.
+# (not part of test). synth covers both builds, synth-host stands a stub in for the engines and
+# synth-engine takes one engine.
 FLOW_HOME ?= /opt/orfs/flow
 SYN_PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
 SYN_LIB_DIR := $(SYN_PLATFORM_DIR)/lib/NLDM
@@ -9,17 +10,19 @@ SYN_MACROS := fakeregfile_128x64 fakeram7_256x256
 SYN_NICE ?= nice -n 10
 
 SYN_SOURCES_pke := -f rtl/msl_pke.f
+SYN_SOURCES_rot := -f rtl/msl_pke_rot.f
 SYN_SOURCES_host := -f rtl/common.f -f rtl/host/regs_qm.f -f rtl/host/dma.f -f rtl/host/dispatch.f \
                     -f rtl/top/top.f syn/pke/msl_engine_stub.sv
 SYN_SOURCES_engine := -f rtl/common.f -f rtl/engine/mmul.f -f rtl/engine/datapath.f -f rtl/engine/engine.f
 SYN_TOP_pke := msl_pke
+SYN_TOP_rot := msl_pke_rot
 SYN_TOP_host := msl_pke
 SYN_TOP_engine := msl_engine
 
-.PHONY: synth synth-host synth-engine
-synth: synth-pke
+.PHONY: synth synth-pke synth-rot synth-host synth-engine
+synth: synth-pke synth-rot
 
-synth-pke synth-host synth-engine: synth-%:
+synth-pke synth-rot synth-host synth-engine: synth-%:
 	@mkdir -p $(BUILD)/synth/$*/lib
 	@for lib in $(SYN_CELL_LIBS); do gunzip -c $(SYN_LIB_DIR)/asap7sc7p5t_$$lib.lib.gz > $(BUILD)/synth/$*/lib/$$lib.lib; done
 	@cp $(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib $(BUILD)/synth/$*/lib/SEQ_RVT_SS_nldm_220123.lib
