@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
 """RSA programs run on the instruction model with Python integers.
 
-Keys come from the Python cryptography package; signatures are compared with
-pow() and verified again by the package.
+Keys come from seeded primes, so every run gets the same keys. Signatures are
+compared with pow() and verified again by the Python cryptography package.
 """
 
 import argparse
@@ -14,8 +14,10 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.abspath(os.path.join(HERE, "..", "..", ".."))
 sys.path.insert(0, HERE)
 sys.path.insert(0, os.path.join(ROOT, "scripts"))
+sys.path.insert(0, os.path.join(ROOT, "dv", "scripts"))
 sys.path.insert(0, os.path.join(ROOT, "rtl", "ucode"))
 import rsa_common as rc  # noqa: E402
+import rsa_primes  # noqa: E402
 import ucode_asm  # noqa: E402
 import ucode_model as model  # noqa: E402
 
@@ -43,64 +45,9 @@ class Key:
         self.qinv = pow(q, -1, p)
 
 
-
-SMALL_PRIMES = [x for x in range(3, 2000, 2) if all(x % y for y in range(3, int(x ** 0.5) + 1, 2))]
-
-
-def is_probable_prime(n, rng, rounds=40):
-    if n < 2 or n % 2 == 0:
-        return n == 2
-    if any(n % x == 0 for x in SMALL_PRIMES) or pow(2, n - 1, n) != 1:
-        return False
-    d, r = n - 1, 0
-    while d % 2 == 0:
-        d //= 2
-        r += 1
-    for _ in range(rounds):
-        x = pow(rng.randrange(2, n - 1), d, n)
-        if x in (1, n - 1):
-            continue
-        for _ in range(r - 1):
-            x = x * x % n
-            if x == n - 1:
-                break
-        else:
-            return False
-    return True
-
-
-def random_prime(bits, e, rng):
-    """A prime of exactly bits bits with its top two bits set and gcd(e, p - 1) = 1."""
-    while True:
-        candidate = rng.getrandbits(bits) | (3 << (bits - 2)) | 1
-        if (candidate - 1) % e and is_probable_prime(candidate, rng):
-            return candidate
-
-
-def short_primes(bits, e, rng):
-    """p < q with p*q of bits - 1 bits: q of bits/2 bits, p of bits/2 - 1 bits."""
-    q = random_prime(bits // 2, e, rng)
-    p = random_prime(bits // 2 - 1, e, rng)
-    assert (p * q).bit_length() == bits - 1 and p < q
-    return p, q
-
 def make_key(bits, rng, e=65537, short=False, p_below_q=False):
-    from cryptography.hazmat.primitives.asymmetric import rsa
-    # The library does not give every odd modulus length, so short moduli use own primes
-    if short:
-        p, q = short_primes(bits, e, rng)
-        return Key(p, q, e, bits)
-    size = bits
-    while True:
-        private = rsa.generate_private_key(public_exponent=e, key_size=size)
-        numbers = private.private_numbers()
-        p, q = numbers.p, numbers.q
-        if p_below_q and p > q:
-            p, q = q, p
-        if not p_below_q and rng.random() < 0.5:
-            p, q = q, p
-        if (p * q).bit_length() == size:
-            return Key(p, q, e, bits)
+    p, q = rsa_primes.key_primes(bits, e, rng, short, p_below_q)
+    return Key(p, q, e, bits)
 
 
 def stage(engine, fields):

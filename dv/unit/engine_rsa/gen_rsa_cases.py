@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Write RSA engine bench jobs: keys from the cryptography package, the key constants the
+"""Write RSA engine bench jobs: keys from seeded primes, the key constants the
 key store would hold, and messages that are PKCS #1 v1.5 encodings where the check allows.
 
 Also checks a signature file written by the bench with the cryptography package.
@@ -7,8 +7,12 @@ Also checks a signature file written by the bench with the cryptography package.
 
 import argparse
 import hashlib
+import os
 import random
 import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "scripts"))
+import rsa_primes  # noqa: E402
 
 MASK64 = (1 << 64) - 1
 
@@ -17,61 +21,9 @@ def ninv(n):
     return (-pow(n, -1, 1 << 64)) % (1 << 64)
 
 
-
-SMALL_PRIMES = [x for x in range(3, 2000, 2) if all(x % y for y in range(3, int(x ** 0.5) + 1, 2))]
-
-
-def is_probable_prime(n, rng, rounds=40):
-    if n < 2 or n % 2 == 0:
-        return n == 2
-    if any(n % x == 0 for x in SMALL_PRIMES) or pow(2, n - 1, n) != 1:
-        return False
-    d, r = n - 1, 0
-    while d % 2 == 0:
-        d //= 2
-        r += 1
-    for _ in range(rounds):
-        x = pow(rng.randrange(2, n - 1), d, n)
-        if x in (1, n - 1):
-            continue
-        for _ in range(r - 1):
-            x = x * x % n
-            if x == n - 1:
-                break
-        else:
-            return False
-    return True
-
-
-def random_prime(bits, e, rng):
-    """A prime of exactly bits bits with its top two bits set and gcd(e, p - 1) = 1."""
-    while True:
-        candidate = rng.getrandbits(bits) | (3 << (bits - 2)) | 1
-        if (candidate - 1) % e and is_probable_prime(candidate, rng):
-            return candidate
-
-
-def short_primes(bits, e, rng):
-    """p < q with p*q of bits - 1 bits: q of bits/2 bits, p of bits/2 - 1 bits."""
-    q = random_prime(bits // 2, e, rng)
-    p = random_prime(bits // 2 - 1, e, rng)
-    assert (p * q).bit_length() == bits - 1 and p < q
-    return p, q
-
 def make_key(bits, rng, short=False, p_below_q=False):
-    from cryptography.hazmat.primitives.asymmetric import rsa
-    # The library does not give every odd modulus length, so short moduli use own primes
-    if short:
-        p, q = short_primes(bits, 65537, rng)
-        return {"p": p, "q": q, "e": 65537}
-    size = bits
-    while True:
-        numbers = rsa.generate_private_key(public_exponent=65537, key_size=size).private_numbers()
-        p, q = numbers.p, numbers.q
-        if (p_below_q and p > q) or (not p_below_q and rng.random() < 0.5):
-            p, q = q, p
-        if (p * q).bit_length() == size:
-            return {"p": p, "q": q, "e": 65537}
+    p, q = rsa_primes.key_primes(bits, 65537, rng, short, p_below_q)
+    return {"p": p, "q": q, "e": 65537}
 
 
 def pkcs1(message, nbytes):
