@@ -21,6 +21,19 @@ module tb_scalar;
   always #1 clk = !clk;
   always @(posedge clk) cycle <= cycle + 1;
 
+  // CYCLE WATCHDOG
+  // A hang anywhere in the bench ends the run with a failing verdict.
+  longint unsigned watchdog_limit = 20_000_000;
+
+  initial void'($value$plusargs("watchdog=%d", watchdog_limit));
+
+  always @(posedge clk) begin
+    if (cycle == watchdog_limit) begin
+      $display("TEST scalar_watchdog FAIL no end after %0d cycles", watchdog_limit);
+      $finish;
+    end
+  end
+
   msl_unit_if #(.cmd_t(sc_cmd_t)) sc_cmd ();
   msl_ram_port_if #(.WORD_BITS(WORD_BITS)) mul_port ();
   msl_ram_port_if #(.WORD_BITS(WORD_BITS)) as_port ();

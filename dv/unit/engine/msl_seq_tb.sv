@@ -16,6 +16,19 @@ module msl_seq_tb;
   always #5 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
 
+  // CYCLE WATCHDOG
+  // A hang anywhere in the bench ends the run with a failing verdict.
+  longint unsigned watchdog_limit = 20_000_000;
+
+  initial void'($value$plusargs("watchdog=%d", watchdog_limit));
+
+  always @(posedge clk) begin
+    if (cycle == watchdog_limit) begin
+      $display("TEST seq_watchdog FAIL no end after %0d cycles", watchdog_limit);
+      $finish;
+    end
+  end
+
   msl_eng_if #(.WORD_BITS(64)) eng ();
 
   msl_engine #(
