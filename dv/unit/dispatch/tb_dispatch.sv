@@ -17,7 +17,7 @@ module tb_dispatch #(
   always @(posedge clk) cycle <= cycle + 1;
 
   // Cycle watchdog: a run is far shorter than this, so reaching it means a hang
-  localparam longint WATCHDOG_CYCLES = 20_000_000;
+  localparam longint WATCHDOG_CYCLES = 2_000_000;
   always @(posedge clk) begin
     if (cycle == WATCHDOG_CYCLES) begin
       $display("TEST watchdog FAIL no finish after %0d cycles", WATCHDOG_CYCLES);
