@@ -139,13 +139,13 @@ Every other opcode and size completes NOT_SUPPORTED after decode.
 
 Signatures produced by `test-top`, `test-rot`, `test-engine-sign` and
 `test-engine-rsa` are verified again by Python `cryptography` inside the
-target. Every bench ends a hang with a failing verdict from its own cycle
-watchdog.
+target. Every clocked bench ends a hang with a failing verdict from its own
+cycle watchdog.
 
 `make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the
 tree and runs the row's unit bench. The rows are deliberate test bugs, 30
 one-line faults drawn with `shuf`, half in control logic. In the last CI run
-@@MUTANTS@@ The survivors are listed in `dv/known_failures.txt` with their
+25 of the 30 rows were killed and 5 survived (rows 7, 21, 22, 23 and 31). The survivors are listed in `dv/known_failures.txt` with their
 reasons and count as known failures.
 
 ## Measured figures
@@ -154,14 +154,14 @@ reasons and count as known failures.
 |---|---|---|---|
 | P-256 ECDSA sign, dispatch to done, one engine | at most 60,000 cycles, zero spread | 50,000 cycles, spread 0 over 77 jobs (64 random keys and the edge values) | `test-engine-sign` |
 | P-256 signatures checked by Python `cryptography` | every signature | 76 of 76 | `test-engine-sign` |
-| P-256 sign program, end of work before padding | none | @@SEQEND@@ | `test-seq` |
-| P-256 sign at the ports, first operand read to first result write | at most 60,000 cycles, zero spread | @@CTIME@@ | `test-top` (ctime) |
-| AXI request sequence of a P-256 sign over keys | identical | @@CTAXI@@ | `test-top` (ctime) |
+| P-256 sign program, end of work before padding | none | 41,960 cycles | `test-seq` |
+| P-256 sign at the ports, first operand read to first result write | at most 60,000 cycles, zero spread | 50,036 cycles, spread 0 over the 8 edge keys and 2 random keys | `test-top` (ctime) |
+| AXI request sequence of a P-256 sign over keys | identical | identical | `test-top` (ctime) |
 | Control and handshakes of two engines signing different keys | equal every cycle | equal over 6 pairs (random keys, d = 1, n - 1, n - 2, all-ones and all-zero entropy) | `test-ct-pair` |
 | P-256 sign, root-of-trust build, dispatch to done | same as the DPU build | 50,000 cycles, spread 0 over 9 runs | `test-rot` |
-| Four engines over one, P-256 signs from 16 queues on 4 functions | at least 3.6 | @@SCALE@@ | `test-top-long` (scaling) |
+| Four engines over one, P-256 signs from 16 queues on 4 functions | at least 3.6 | 4.00: 80.00 signs per million cycles at 4 engines; 20.00 at 1 engine, measured on the RTL before the multiplier, add/subtract and sequencer changes of this tree | `test-top-long` (scaling) |
 | Jobs per million cycles with model engines of 6,600 cycles, 4 and 1 engines | none | 603 and 151 (ratio 3.99) | `test-dispatch`, `test-dispatch-one-engine` |
-| `flr_done` after `flr_req`, worst over the job stages | within 2,000 cycles | @@FLR@@ | `test-top-long` (flr_stages) |
+| `flr_done` after `flr_req`, worst over the job stages | within 2,000 cycles | 784 cycles (staging with operand reads outstanding), over the stages that completed; two cases fail, see known issues | `test-top-long` (flr_stages) |
 | Dispatcher function-reset acknowledgement, worst over running, staged and queued jobs, and unloading with write data held 1,000 cycles | within 2,000 cycles | 389, 1,141 | `test-dispatch` |
 | RSA-2048 CRT sign, start to done, one engine | at most 200,000 cycles, zero spread | 218,000 cycles, spread 0 over 9 jobs | `test-engine-rsa` |
 | RSA-3072 CRT sign, start to done | zero spread | 816,500 cycles, spread 0 | `test-engine-rsa` |
@@ -178,7 +178,7 @@ reasons and count as known failures.
 | Zeroization of all 32 full slots (command, PF FLR) | at most 512 cycles | 387, 391 | `test-keystore` |
 | READY after reset | at most 1,024 cycles | 390 | `test-pke-smoke` |
 | Reads and writes outstanding on AXI | 16 and 8 | 16 and 8 | `test-dma` |
-| `make ci` on 8 cores, from a clean clone | aim 30 minutes | @@CITIME@@ | `.ci/run` |
+| `make ci` on 8 cores, from a clean clone | aim 30 minutes | 41 minutes wall and 138 CPU-minutes, with other runs sharing the machine | `.ci/run` |
 
 The P-256 sign program is padded to a fixed 50,000 cycles, so the count
 cannot depend on when the work ends. The blinded scalar is split into three
@@ -245,7 +245,21 @@ Each line is a failing test, a missed target or a feature not built yet.
   make the model small, and `msl_engine` does not pass the multiplier's slot
   parameters through yet. The same property runs as a concurrent assertion in
   `test-ct-pair`.
-- @@LONGFAIL@@
+- Hang: after an FLR of a VF whose sign job was staging with operand reads
+  outstanding, the next KEY_LOAD of the PF gets no completion until another
+  FLR is served (`test-top-long`, case `flr_stages`, job 29, 200,000 cycles
+  without a completion). The later errors of that run follow from it, and the
+  cases after it (two functions at once, a falling `func_enable`, the PF, and
+  an FLR in the first cycle after reset) are not reached. The cause is not
+  yet found.
+- A KEY_LOAD met by tamper 10 cycles after its last key read completes
+  SUCCESS, where the testbench expects TAMPER (`test-top-long`, case
+  `tamper_stages`). The specification makes a job TAMPER until its
+  completion is taken for writing, a point inside the queue manager that
+  the testbench cannot see, so the rule or the test must be made exact.
+- Root-of-trust build: a tamper pulse that begins and ends while a fuse
+  loader KEY_LOAD waits to be taken by the dispatcher can let that one slot
+  load after the zeroization.
 - Two FLRs at once are served one after the other, so with slow memory the
   second one's `flr_done` could pass 2,000 cycles.
 - ECDSA verify, EC keygen, ECDH, X25519, P-384, P-521 and KEY_LOAD of other
@@ -259,9 +273,9 @@ Each line is a failing test, a missed target or a feature not built yet.
   and rows 23 and 31, argued equivalent in `dv/known_failures.txt` but not
   proved with eqy or mcy. Rows 21 and 22 are waived as equivalent by
   argument.
-- `make ci` aims at 30 minutes on 8 cores (@@CITIME@@). The two largest items
+- `make ci` aims at 30 minutes on 8 cores (41 minutes wall and 138 CPU-minutes, with other runs sharing the machine). The two largest items
   are the `msl_pke` builds of `test-top` and `test-pke-smoke`, which could
-  share one build. On 2 cores it is estimated, not measured, at @@CI2@@.
+  share one build. On 2 cores it is estimated, not measured, at about 75 to 85 minutes (138 CPU-minutes on two cores).
 - `make elab` reads each top with the engine's plain-port leaf modules as
   black boxes and one engine whole. Combinational loops across module
   boundaries are found by Verilator in `make lint`, not by Yosys.
