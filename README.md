@@ -159,7 +159,7 @@ reasons and count as known failures.
 | AXI request sequence of a P-256 sign over keys | identical | identical | `test-top` (ctime) |
 | Control and handshakes of two engines signing different keys | equal every cycle | equal over 6 pairs (random keys, d = 1, n - 1, n - 2, all-ones and all-zero entropy) | `test-ct-pair` |
 | P-256 sign, root-of-trust build, dispatch to done | same as the DPU build | 50,000 cycles, spread 0 over 9 runs | `test-rot` |
-| Four engines over one, P-256 signs from 16 queues on 4 functions | at least 3.6 | 4.00: 80.00 signs per million cycles at 4 engines; 20.00 at 1 engine, measured on the RTL before the multiplier, add/subtract and sequencer changes of this tree | `test-top-long` (scaling) |
+| Four engines over one, P-256 signs from 16 queues on 4 functions | at least 3.6 | 4.00: 80.00 and 20.00 signs per million cycles, every signature checked | `test-top-long` (scaling) |
 | Jobs per million cycles with model engines of 6,600 cycles, 4 and 1 engines | none | 603 and 151 (ratio 3.99) | `test-dispatch`, `test-dispatch-one-engine` |
 | `flr_done` after `flr_req`, worst over the job stages | within 2,000 cycles | 784 cycles (staging with operand reads outstanding), over the stages that completed; two cases fail, see known issues | `test-top-long` (flr_stages) |
 | Dispatcher function-reset acknowledgement, worst over running, staged and queued jobs, and unloading with write data held 1,000 cycles | within 2,000 cycles | 389, 1,141 | `test-dispatch` |
