@@ -200,6 +200,12 @@ rather than logic depth. All figures are ASAP7 RVT at the slow corner with a
 | `msl_dispatch` | 40,684 | 7,158 | none | -6,772 (unplaced) | `synth-host` |
 | `msl_keystore` | 32,069 | 4,048 | 16 `fakeram7_256x256` | -8,953 (unplaced) | `synth-host` |
 | `msl_entropy` | 9,546 | 2,071 | none | -2,456 (unplaced) | `synth-host` |
+| `msl_seq` | 43,333 | 7,341 | none | -77,397 (unplaced) | `synth-engine` |
+| `msl_mmul` | 927,068 | 66,454 | 26 `fakeregfile_128x64` | -1,063,765 (unplaced) | `synth-engine` |
+| `msl_addsub` | 107,797 | 15,741 | none | -135,091 (unplaced) | `synth-engine` |
+| `msl_scalar` | 49,063 | 7,004 | none | -105,081 (unplaced) | `synth-engine` |
+| `msl_opram` | 39,037 | 2,080 | 16 `fakeregfile_128x64` | -49,323 (unplaced) | `synth-engine` |
+| `msl_engine` whole | 1,166,304 | 98,620 | 42 `fakeregfile_128x64` | -1,063,765 (unplaced) | `synth-engine` |
 | `msl_dma` placed, with the flow's repair | 38,792 | 6,746 | none | 0 (met, worst path 516 ps slack) | `pnr-engine PNR_DESIGN=msl_dma` |
 
 Multiplier modules alone (`synth-mmul`, unplaced): lane -314, quotient path
@@ -233,11 +239,12 @@ Each line is a failing test, a missed target or a feature not built yet.
 - The multiplier's A operand rows and result rows are still flops (about
   27 kbit per engine), `msl_mmul.sv` is about 1,230 lines and is not split,
   and the quotient path's three-stage split is not built.
-- Timing at 2.5 ns is not met in the unplaced netlists (table above). The
-  engine has not finished synthesis and has not been placed (`synth-engine`
-  stopped in memory optimization of the multiplier's flop arrays), so `make
-  synth` of the whole `msl_pke` has not been run. Only `msl_dma` has been
-  placed.
+- Timing at 2.5 ns is not met in the unplaced netlists (table above), and
+  only `msl_dma` has been placed. One engine synthesizes in 50 minutes and
+  6.6 GB (`synth-engine`), with 66,454 flops in the multiplier alone, so the
+  engine is over the 40,000-cell size that the flow places whole and has not
+  been placed. `make synth` of the whole `msl_pke` and `msl_pke_rot` has not
+  been run.
 - The constant-time proof (`make formal-ct`, depth 920; `make formal-ct-ci`,
   depth 24) has no result: the two-engine model at 16-bit words does not get
   through Yosys preparation in 10 GB (out of memory after about 35 minutes).
