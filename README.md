@@ -178,7 +178,7 @@ reasons and count as known failures.
 | Zeroization of all 32 full slots (command, PF FLR) | at most 512 cycles | 387, 391 | `test-keystore` |
 | READY after reset | at most 1,024 cycles | 390 | `test-pke-smoke` |
 | Reads and writes outstanding on AXI | 16 and 8 | 16 and 8 | `test-dma` |
-| `make ci` on 8 cores, from a clean clone | aim 30 minutes | 41 minutes wall and 138 CPU-minutes, with other runs sharing the machine | `.ci/run` |
+| `make ci` on 8 cores, from a clean clone | aim 30 minutes | 30 minutes wall and 109 CPU-minutes, clean clone and empty HOME, with a synthesis and a long test run sharing the machine | `.ci/run` |
 
 The P-256 sign program is padded to a fixed 50,000 cycles, so the count
 cannot depend on when the work ends. The blinded scalar is split into three
@@ -280,9 +280,9 @@ Each line is a failing test, a missed target or a feature not built yet.
   and rows 23 and 31, argued equivalent in `dv/known_failures.txt` but not
   proved with eqy or mcy. Rows 21 and 22 are waived as equivalent by
   argument.
-- `make ci` aims at 30 minutes on 8 cores (41 minutes wall and 138 CPU-minutes, with other runs sharing the machine). The two largest items
+- `make ci` aims at 30 minutes on 8 cores (30 minutes wall and 109 CPU-minutes, clean clone and empty HOME, with a synthesis and a long test run sharing the machine). The two largest items
   are the `msl_pke` builds of `test-top` and `test-pke-smoke`, which could
-  share one build. On 2 cores it is estimated, not measured, at about 75 to 85 minutes (138 CPU-minutes on two cores).
+  share one build. On 2 cores it is estimated, not measured, at about 60 to 70 minutes (109 CPU-minutes on two cores).
 - `make elab` reads each top with the engine's plain-port leaf modules as
   black boxes and one engine whole. Combinational loops across module
   boundaries are found by Verilator in `make lint`, not by Yosys.
