@@ -4,6 +4,9 @@ import re
 import sys
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from synth_report import unit_paths  # noqa: E402
+
 timing_file = Path(sys.argv[1])
 design = sys.argv[2]
 text = timing_file.read_text(errors="replace")
@@ -20,19 +23,7 @@ if not (wns and tns):
     problems.append("design WNS or TNS missing")
 if "SECTION end" not in text:
     problems.append("timing run did not finish")
-paths = {}
-for block in re.split(r"^SECTION ", text, flags=re.M)[1:]:
-    head = block.splitlines()[0]
-    if not head.startswith("unit "):
-        continue
-    name = head.split()[1]
-    start = re.search(r"^Startpoint: (\S+)", block, re.M)
-    end = re.search(r"^Endpoint: (\S+)", block, re.M)
-    slack = re.search(r"^\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)", block, re.M)
-    if not (start and end and slack):
-        problems.append(f"no path reported for unit {name}")
-        continue
-    paths[name] = (start.group(1), end.group(1), float(slack.group(1)))
+paths = unit_paths(text, problems)
 if not paths:
     problems.append("no unit paths")
 

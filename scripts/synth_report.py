@@ -34,6 +34,24 @@ def read_hierarchy(netlist, modules):
     return children
 
 
+def unit_paths(text, problems):
+    """Worst path of each unit from the SECTION unit blocks of a timing report."""
+    paths = {}
+    for block in re.split(r"^SECTION ", text, flags=re.M)[1:]:
+        head = block.splitlines()[0]
+        if not head.startswith("unit "):
+            continue
+        name = head.split()[1]
+        start = re.search(r"^Startpoint: (\S+)", block, re.M)
+        end = re.search(r"^Endpoint: (\S+)", block, re.M)
+        slack = re.search(r"^\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)", block, re.M)
+        if not (start and end and slack):
+            problems.append(f"no path reported for unit {name}")
+            continue
+        paths[name] = (start.group(1), end.group(1), float(slack.group(1)))
+    return paths
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("build")
@@ -104,19 +122,8 @@ def main():
         problems.append("design WNS or TNS missing from the timing report")
     if "SECTION end" not in timing:
         problems.append("timing report did not finish")
-    paths = {}
-    for block in re.split(r"^SECTION ", timing, flags=re.M)[1:]:
-        head = block.splitlines()[0]
-        if not head.startswith("unit "):
-            continue
-        name = head.split()[1]
-        start = re.search(r"^Startpoint: (\S+)", block, re.M)
-        end = re.search(r"^Endpoint: (\S+)", block, re.M)
-        slack = re.search(r"^\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)", block, re.M)
-        if not (start and end and slack):
-            problems.append(f"no path reported for unit {name}")
-            continue
-        paths[name] = (short(start.group(1)), short(end.group(1)), float(slack.group(1)))
+    paths = {name: (short(start), short(end), slack)
+             for name, (start, end, slack) in unit_paths(timing, problems).items()}
     if not paths:
         problems.append("no unit paths in the timing report")
 
