@@ -691,7 +691,8 @@ Status codes
      - An internal fault check failed, no result written
    * - 0x0B
      - ZERO_RESULT
-     - ECDSA r or s is zero, or the X25519 output is zero; no result written
+     - ECDSA r or s is zero, the ECDH shared point is at infinity, or the X25519
+       output is zero; no result written
    * - 0x0C
      - SIGNATURE_INVALID
      - Verify rejected the signature

@@ -24,7 +24,7 @@ import sys
 # With index set, a unit instruction's imm is imm + counter (10 bits, wrapping).
 # With guard set, an add/subtract command reads src_b in place of src_a once the
 # status is no longer OK, which writes zeros where results would go.
-PC_BITS = 12
+PC_BITS = 13
 SPAN_BITS = 7
 SLOT_WORDS = 8
 CTX_WORDS = 1024

@@ -15,12 +15,19 @@ TESTS += test-ucode-model test-ucode-model-rsa test-seq
 
 .PHONY: test-ucode-model test-ucode-model-rsa test-seq test-seq-refmul ucode
 
+# Programs of the shipped ROM, in ROM order
+UCODE_SOURCES := rtl/ucode/p256_sign.py
+UCODE_SOURCES += rtl/ucode/p256_key_load.py
+UCODE_SOURCES += rtl/ucode/rsa2048_sign.py
+UCODE_SOURCES += rtl/ucode/rsa2048_public.py
+UCODE_SOURCES += rtl/ucode/rsa3072_sign.py
+UCODE_SOURCES += rtl/ucode/rsa3072_public.py
+UCODE_SOURCES += rtl/ucode/rsa4096_public.py
+
 # Regenerate the shipped constant and microcode packages from their sources
 ucode:
 	python3 scripts/gen_curve_pkg.py --out rtl/pkg/msl_curve_pkg.sv
-	python3 scripts/ucode_asm.py rtl/ucode/p256_sign.py rtl/ucode/p256_key_load.py \
-	  rtl/ucode/rsa2048_sign.py rtl/ucode/rsa2048_public.py rtl/ucode/rsa3072_sign.py \
-	  rtl/ucode/rsa3072_public.py rtl/ucode/rsa4096_public.py --out rtl/pkg/msl_ucode_pkg.sv
+	python3 scripts/ucode_asm.py $(UCODE_SOURCES) --out rtl/pkg/msl_ucode_pkg.sv
 	verible-verilog-format --inplace rtl/pkg/msl_curve_pkg.sv
 	verible-verilog-format --inplace rtl/pkg/msl_ucode_pkg.sv
 

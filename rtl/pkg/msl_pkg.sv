@@ -215,7 +215,7 @@ package msl_pkg;
     ENG_ABORTED       = 3'd5
   } eng_status_e;
 
-  localparam int unsigned REMAINING_BITS = 20;
+  localparam int unsigned REMAINING_BITS = 22;  // programs of up to 4 million cycles (RSA-4096 sign)
 
   // ENGINE UNIT COMMANDS
   localparam int unsigned TAG_BITS = 5;
@@ -273,6 +273,7 @@ package msl_pkg;
     SC_BIT    = 3'd3,  // bit imm as the secret select bit
     SC_CLEAR  = 3'd4,
     SC_PAIR   = 3'd5   // plain 2-bit digit at window imm
+                       // 3'd6 and 3'd7 are free for the 64-bit word operations of the RSA key load
   } sc_op_e;
 
   typedef struct packed {
