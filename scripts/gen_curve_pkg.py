@@ -122,11 +122,17 @@ def p256_constants():
 
 
 def p384_constants():
-    return []
+    return [
+        ("C_P384_P", P384_P, "field prime p"),
+        ("C_P384_N", P384_N, "group order n"),
+    ]
 
 
 def p521_constants():
-    return []
+    return [
+        ("C_P521_P", P521_P, "field prime p"),
+        ("C_P521_N", P521_N, "group order n"),
+    ]
 
 
 def x25519_constants():

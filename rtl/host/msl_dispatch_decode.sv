@@ -166,12 +166,14 @@ module msl_dispatch_decode
       default: c_bad_size = (desc.size > 8'(SZ_RSA4096));
     endcase
 
-    c_unsupported = !(((op == OP_ECDSA_SIGN) || (op == OP_KEY_LOAD)) && (size == SZ_P256));
+    c_unsupported = !SUPPORTED_PAIRS[pair_index(desc.opcode[3:0], desc.size[2:0])];
 
     c_bad_length  = (desc.in_len != 32'(want_in)) || (desc.out_len != 32'(want_out));
 
     if (op == OP_KEY_LOAD) begin
       c_bad_slot = slot_valid[desc.slot] || slot_loading[desc.slot];
+    end else if (!desc.key_in_slot) begin
+      c_bad_slot = 1'b1;  // RSA_CRT_SIGN takes its key from a slot only
     end else begin
       c_bad_slot = !slot_valid[desc.slot] || !slot_owner[desc.slot][func]
           || (slot_type[desc.slot] != key_type_of(size));
@@ -232,7 +234,7 @@ module msl_dispatch_decode
           bad_permission <= (op == OP_KEY_LOAD) && (func != '0);
           bad_length     <= c_bad_length;
           bad_slot       <= c_bad_slot;
-          slot_job       <= desc.key_in_slot || (op == OP_KEY_LOAD);
+          slot_job       <= desc.key_in_slot || (op == OP_KEY_LOAD) || (op == OP_RSA_CRT_SIGN);
           is_key_load    <= (op == OP_KEY_LOAD);
           seen_gen       <= slot_gen[desc.slot];
           state          <= dropped ? D_IDLE : D_DECIDE;

@@ -41,15 +41,11 @@ module msl_dispatch_unload
 
   localparam int unsigned READ_LATENCY = 2;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [2:0] {
     U_IDLE,
-    U_READ_FIRST,
-    U_READ_SECOND,
-    U_WAIT_DATA,
-    U_REQ_FIRST,
-    U_DATA_FIRST,
-    U_REQ_SECOND,
-    U_DATA_SECOND,
+    U_FIELD,
+    U_REQ,
+    U_DATA,
     U_FIN
   } u_state_e;
 
@@ -58,14 +54,16 @@ module msl_dispatch_unload
   u_state_e                      state;
   ctx_index_t                    ctx;
   djob_t                         job;
-  logic                          two_fields;
+  logic       [             1:0] fields;
+  logic                          field;  // result field being written
+  logic                          little;
+  ctx_addr_t                     base;
+  words_t                        words;
   words_t                        word_left;
+  words_t                        word_index;
+  logic                          row_end;
   logic       [            32:0] second_lo;
   logic       [            31:0] second_hi;
-  row_t                          row_first;
-  row_t                          row_second;
-  logic       [READ_LATENCY-1:0] first_pipe;
-  logic       [READ_LATENCY-1:0] second_pipe;
   logic                          halted;
   ctx_index_t                    pick;
   logic                          pick_valid;
@@ -74,6 +72,23 @@ module msl_dispatch_unload
   logic                          data_beat;
   logic                          req_shown;  // request presented, held until accepted
   logic                          zero_words;  // later words of a stopped job go out as zeros
+
+  // ROW PREFETCH
+  // Rows are read ahead into two buffers, so a field of several rows streams
+  // without gaps once its request is accepted.
+  row_t                          buffer                                                      [2];
+  logic       [             1:0] buffer_full;
+  logic       [             1:0] slots_used;
+  logic                          read_slot;
+  logic                          send_slot;
+  logic       [             3:0] rows_left;
+  logic       [             3:0] read_row;
+  logic       [READ_LATENCY-1:0] pipe_valid;
+  logic       [READ_LATENCY-1:0] pipe_slot;
+  logic                          read_issue;
+  logic                          row_free;
+  logic       [            63:0] word_out;
+  logic       [            63:0] word_swapped;
 
   // PICK, LOWEST INDEX FIRST
   always_comb begin
@@ -102,95 +117,137 @@ module msl_dispatch_unload
   end
   assign data_beat = wr_data_valid && wr_data_ready;
 
+  // Big-endian fields go out most significant word first, the X25519 result
+  // least significant first with its bytes swapped.
+  assign word_index = little ? (words - words_t'(1) - word_left) : word_left;
+  assign row_end = little ? ((word_index[2:0] == 3'd7) || (word_left == '0)) : (word_index[2:0] == 3'd0);
+  assign row_free = data_beat && row_end;
+  assign read_issue = ((state == U_REQ) || (state == U_DATA)) && !halted && (rows_left != '0)
+      && (slots_used != 2'd2);
+
   // SEQUENCE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state       <= U_IDLE;
-      ctx         <= '0;
-      job         <= '0;
-      two_fields  <= 1'b0;
-      word_left   <= '0;
-      second_lo   <= '0;
-      second_hi   <= '0;
-      first_pipe  <= '0;
-      second_pipe <= '0;
-      row_first   <= '0;
-      row_second  <= '0;
-      req_shown   <= 1'b0;
+      state     <= U_IDLE;
+      ctx       <= '0;
+      job       <= '0;
+      fields    <= '0;
+      field     <= 1'b0;
+      little    <= 1'b0;
+      base      <= '0;
+      words     <= '0;
+      word_left <= '0;
+      second_lo <= '0;
+      second_hi <= '0;
+      req_shown <= 1'b0;
+      rows_left <= '0;
+      read_row  <= '0;
     end else begin
-      req_shown   <= wr_req_valid && !wr_req_ready;
-      first_pipe  <= {first_pipe[READ_LATENCY-2:0], state == U_READ_FIRST};
-      second_pipe <= {second_pipe[READ_LATENCY-2:0], state == U_READ_SECOND};
-      if (first_pipe[READ_LATENCY-1]) row_first <= engine_row;
-      if (second_pipe[READ_LATENCY-1]) row_second <= engine_row;
+      req_shown <= wr_req_valid && !wr_req_ready;
+      if (read_issue) begin
+        rows_left <= rows_left - 4'd1;
+        read_row  <= little ? read_row + 4'd1 : read_row - 4'd1;
+      end
 
       case (state)
         U_IDLE: begin
           if (pick_valid) begin
-            ctx <= pick;
-            job <= pick_job;
-            two_fields <= (pick_job.op == OP_ECDSA_SIGN) || (pick_job.op == OP_EC_KEYGEN);
+            ctx       <= pick;
+            job       <= pick_job;
+            fields    <= result_count(pick_job.op);
+            field     <= 1'b0;
+            little    <= (pick_job.op == OP_X25519);
+            base      <= result_base(pick_job.op);
+            words     <= size_words(pick_job.size);
             second_lo <= {1'b0, pick_job.out_addr[31:0]} + 33'(field_bytes(pick_job.size));
-            state <= U_READ_FIRST;
+            state     <= (result_count(pick_job.op) == '0) ? U_FIN : U_FIELD;
           end
         end
-        U_READ_FIRST: begin
+        U_FIELD: begin
           second_hi <= job.out_addr[63:32] + 32'(second_lo[32]);
-          state     <= two_fields ? U_READ_SECOND : U_WAIT_DATA;
+          word_left <= words - words_t'(1);
+          rows_left <= 4'((words + words_t'(7)) >> 3);
+          read_row  <= little ? 4'd0 : 4'((words - words_t'(1)) >> 3);
+          state     <= U_REQ;
         end
-        U_READ_SECOND: state <= U_WAIT_DATA;
-        U_WAIT_DATA: begin
-          if ((first_pipe == '0) && (second_pipe == '0)) state <= U_REQ_FIRST;
-        end
-        U_REQ_FIRST: begin
-          word_left <= size_words(job.size) - words_t'(1);
-          if (wr_req_valid && wr_req_ready) state <= U_DATA_FIRST;
+        U_REQ: begin
+          if (wr_req_valid && wr_req_ready) state <= U_DATA;
           else if (!wr_req_valid) state <= U_FIN;
         end
-        U_DATA_FIRST: begin
+        U_DATA: begin
           if (data_beat) begin
             word_left <= word_left - words_t'(1);
-            if (word_left == '0) state <= two_fields ? U_REQ_SECOND : U_FIN;
-          end
-        end
-        U_REQ_SECOND: begin
-          word_left <= size_words(job.size) - words_t'(1);
-          if (wr_req_valid && wr_req_ready) state <= U_DATA_SECOND;
-          else if (!wr_req_valid) state <= U_FIN;
-        end
-        U_DATA_SECOND: begin
-          if (data_beat) begin
-            word_left <= word_left - words_t'(1);
-            if (word_left == '0) state <= U_FIN;
+            if (word_left == '0) begin
+              if (!field && (fields == 2'd2)) begin
+                field <= 1'b1;
+                state <= U_FIELD;
+              end else begin
+                state <= U_FIN;
+              end
+            end
           end
         end
         U_FIN: begin
-          row_first  <= '0;
-          row_second <= '0;
-          state      <= U_IDLE;
+          if (pipe_valid == '0) state <= U_IDLE;
         end
-        default:       state <= U_IDLE;
+        default: state <= U_IDLE;
       endcase
+    end
+  end
+
+  // PREFETCH BUFFERS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pipe_valid  <= '0;
+      pipe_slot   <= '0;
+      buffer_full <= '0;
+      slots_used  <= '0;
+      read_slot   <= 1'b0;
+      send_slot   <= 1'b0;
+      buffer[0]   <= '0;
+      buffer[1]   <= '0;
+    end else begin
+      pipe_valid <= {pipe_valid[READ_LATENCY-2:0], read_issue};
+      pipe_slot  <= {pipe_slot[READ_LATENCY-2:0], read_slot};
+      if (read_issue) read_slot <= !read_slot;
+      slots_used <= slots_used + 2'(read_issue) - 2'(row_free && !zero_words);
+      if (row_free && !zero_words) begin
+        buffer_full[send_slot] <= 1'b0;
+        send_slot <= !send_slot;
+      end
+      if (pipe_valid[READ_LATENCY-1]) begin
+        buffer[pipe_slot[READ_LATENCY-1]] <= engine_row;
+        buffer_full[pipe_slot[READ_LATENCY-1]] <= 1'b1;
+      end
+
+      // Result words are not left in the buffers after a job
+      if ((state == U_FIN) && (pipe_valid == '0)) begin
+        buffer_full <= '0;
+        slots_used  <= '0;
+        read_slot   <= 1'b0;
+        send_slot   <= 1'b0;
+        buffer[0]   <= '0;
+        buffer[1]   <= '0;
+      end
     end
   end
 
   assign grant_valid = (state == U_IDLE) && pick_valid;
   assign grant_ctx = pick;
-  assign fin_valid = (state == U_FIN);
+  assign fin_valid = (state == U_FIN) && (pipe_valid == '0);
   assign active_ctx = ctx;
 
   // CONTEXT READ
-  assign rd_valid = (state == U_READ_FIRST) || (state == U_READ_SECOND);
+  assign rd_valid = read_issue;
   assign rd_engine = ctx[CTX_INDEX_BITS-1:1];
   assign rd_ctx = ctx[0];
-  assign rd_addr = (state == U_READ_SECOND) ? EC_OUT_BASE + ctx_addr_t'(EC_FIELD_STRIDE) : EC_OUT_BASE;
+  assign rd_addr = base + (field ? ctx_addr_t'(EC_FIELD_STRIDE) : '0) + ctx_addr_t'({read_row, 3'd0});
 
   // RESULT WRITES
-  // Once a request is accepted its words are always sent, so the DMA never
-  // waits for data. Words after a stop go out as zeros, and a word already
-  // offered is held as it is until taken.
-  assign wr_req_valid = ((state == U_REQ_FIRST) || (state == U_REQ_SECOND)) && (!halted || req_shown);
-  assign wr_req_addr = (state == U_REQ_SECOND) ? {second_hi, second_lo[31:0]} : job.out_addr;
+  // Once a request is accepted its words are always sent. Words after a stop
+  // go out as zeros, and a word already offered is held as it is until taken.
+  assign wr_req_valid = (state == U_REQ) && (!halted || req_shown);
+  assign wr_req_addr = field ? {second_hi, second_lo[31:0]} : job.out_addr;
   assign wr_req_bytes = field_bytes(job.size);
   assign wr_req_func = job.func;
   assign wr_req_id = axi_id_t'(ctx) + axi_id_t'(1);
@@ -198,18 +255,20 @@ module msl_dispatch_unload
   assign issue_valid = wr_req_valid && wr_req_ready;
 
   logic unused_job_fields;
-  assign unused_job_fields = ^{job.tag, job.op, job.key_in_slot, job.slot, job.gen, job.in_addr};
+  assign unused_job_fields = ^{job.tag, job.op, job.key_in_slot, job.slot, job.gen, job.in_addr, word_index[6:3]};
 
-  assign wr_data_valid = (state == U_DATA_FIRST) || (state == U_DATA_SECOND);
+  assign wr_data_valid = (state == U_DATA) && (zero_words || buffer_full[send_slot]);
   always_ff @(posedge clk) begin
     if (!rst_n) zero_words <= 1'b0;
     else if (!wr_data_valid || data_beat) zero_words <= halted;
   end
 
   always_comb begin
+    word_out = buffer[send_slot][word_index[2:0]];
+    for (int b = 0; b < 8; b++) word_swapped[8*b+:8] = word_out[8*(7-b)+:8];
     if (zero_words) wr_data = '0;
-    else if (state == U_DATA_SECOND) wr_data = row_second[word_left[2:0]];
-    else wr_data = row_first[word_left[2:0]];
+    else if (little) wr_data = word_swapped;
+    else wr_data = word_out;
   end
 
 endmodule

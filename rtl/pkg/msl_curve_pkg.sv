@@ -2,29 +2,33 @@
 package msl_curve_pkg;
 
   localparam int unsigned CONST_BITS = 640;
-  localparam int unsigned NUM_CONSTS = 19;
+  localparam int unsigned NUM_CONSTS = 23;
   localparam int unsigned CONST_INDEX_BITS = 5;
 
   // CONSTANT INDICES
-  localparam int unsigned C_ONE = 0;  // one
-  localparam int unsigned C_P256_P = 1;  // field prime p
-  localparam int unsigned C_P256_P_NINV = 2;  // -p^-1 mod 2^64
-  localparam int unsigned C_P256_P_R = 3;  // R mod p, Montgomery one
-  localparam int unsigned C_P256_P_R2 = 4;  // R^2 mod p
-  localparam int unsigned C_P256_B = 5;  // b, Montgomery form
-  localparam int unsigned C_P256_GX = 6;  // G, Montgomery form
-  localparam int unsigned C_P256_GY = 7;
-  localparam int unsigned C_P256_G108X = 8;  // 2^108 G, Montgomery form
-  localparam int unsigned C_P256_G108Y = 9;
-  localparam int unsigned C_P256_G216X = 10;  // 2^216 G, Montgomery form
-  localparam int unsigned C_P256_G216Y = 11;
-  localparam int unsigned C_P256_N = 12;  // group order n
-  localparam int unsigned C_P256_N_NINV = 13;  // -n^-1 mod 2^64
-  localparam int unsigned C_P256_N_R2 = 14;  // R^2 mod n
-  localparam int unsigned C_P256_N_M1 = 15;  // n - 1, modulus of the nonce reduction
-  localparam int unsigned C_FOLD_M = 16;  // 2^320 - 1, exact 320-bit products
-  localparam int unsigned C_FOLD_NINV = 17;
+  localparam int unsigned C_ONE          = 0;  // one
+  localparam int unsigned C_P256_P       = 1;  // field prime p
+  localparam int unsigned C_P256_P_NINV  = 2;  // -p^-1 mod 2^64
+  localparam int unsigned C_P256_P_R     = 3;  // R mod p, Montgomery one
+  localparam int unsigned C_P256_P_R2    = 4;  // R^2 mod p
+  localparam int unsigned C_P256_B       = 5;  // b, Montgomery form
+  localparam int unsigned C_P256_GX      = 6;  // G, Montgomery form
+  localparam int unsigned C_P256_GY      = 7;
+  localparam int unsigned C_P256_G108X   = 8;  // 2^108 G, Montgomery form
+  localparam int unsigned C_P256_G108Y   = 9;
+  localparam int unsigned C_P256_G216X   = 10;  // 2^216 G, Montgomery form
+  localparam int unsigned C_P256_G216Y   = 11;
+  localparam int unsigned C_P256_N       = 12;  // group order n
+  localparam int unsigned C_P256_N_NINV  = 13;  // -n^-1 mod 2^64
+  localparam int unsigned C_P256_N_R2    = 14;  // R^2 mod n
+  localparam int unsigned C_P256_N_M1    = 15;  // n - 1, modulus of the nonce reduction
+  localparam int unsigned C_FOLD_M       = 16;  // 2^320 - 1, exact 320-bit products
+  localparam int unsigned C_FOLD_NINV    = 17;
   localparam int unsigned C_P256_FOLD_DR = 18;  // (2^256 - (n - 1)) R mod (2^320 - 1)
+  localparam int unsigned C_P384_P       = 19;  // field prime p
+  localparam int unsigned C_P384_N       = 20;  // group order n
+  localparam int unsigned C_P521_P       = 21;  // field prime p
+  localparam int unsigned C_P521_N       = 22;  // group order n
 
   // CONSTANT TABLE, least significant word in bits 63:0
   localparam logic [CONST_BITS-1:0] CONST_ROM[NUM_CONSTS] = '{
@@ -46,7 +50,11 @@ package msl_curve_pkg;
       640'h000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000ffffffff00000000ffffffffffffffffbce6faada7179e84f3b9cac2fc632550,  // C_P256_N_M1
       640'h00000000000000000000000000000000000000000000000000000000000000000000000000000000ffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffff,  // C_FOLD_M
       640'h0000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000001,  // C_FOLD_NINV
-      640'h00000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000003fffffffc00000000000000010c64154963a185ec3118d4f40e736ac0  // C_P256_FOLD_DR
+      640'h00000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000003fffffffc00000000000000010c64154963a185ec3118d4f40e736ac0,  // C_P256_FOLD_DR
+      640'h0000000000000000000000000000000000000000000000000000000000000000fffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffeffffffff0000000000000000ffffffff,  // C_P384_P
+      640'h0000000000000000000000000000000000000000000000000000000000000000ffffffffffffffffffffffffffffffffffffffffffffffffc7634d81f4372ddf581a0db248b0a77aecec196accc52973,  // C_P384_N
+      640'h000000000000000000000000000001ffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffff,  // C_P521_P
+      640'h000000000000000000000000000001fffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffa51868783bf2f966b7fcc0148f709a5d03bb5c9b8899c47aebb6fb71e91386409  // C_P521_N
   };
 
 endpackage
