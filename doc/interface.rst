@@ -430,13 +430,15 @@ otherwise the job ends INVALID_LENGTH. The key field is present only when
 the curve order as in FIPS 186-5, section 6.4. The block uses it as an integer
 and reduces it modulo n.
 
-Implemented programs: ECDSA_SIGN on P-256 and KEY_LOAD of P-256 keys. Every
-other opcode and size pair passes decode and then completes
-``NOT_SUPPORTED`` without using an engine.
+Implemented programs: a pair is supported when the engine's program table
+(``UCODE_PROGRAMS`` in ``msl_ucode_pkg``) holds its program, and the
+dispatcher stages every opcode and size above except KEY_LOAD at the RSA
+sizes. Any other pair ends ``NOT_SUPPORTED`` at decode without using an
+engine. The table holds ECDSA_SIGN on P-256, KEY_LOAD of P-256 keys,
+RSA_PUBLIC at all three RSA sizes and RSA_CRT_SIGN at 2,048 and 3,072 bits.
 
-The engine also holds the RSA_PUBLIC programs at all three RSA sizes and the
-RSA_CRT_SIGN programs at 2,048 and 3,072 bits. The dispatcher does not stage
-them yet, so these pairs still complete ``NOT_SUPPORTED``.
+RSA_CRT_SIGN takes its key from a slot only, so a job with ``KEY_IN_SLOT``
+clear ends KEY_ACCESS.
 
 ECDSA sign
 ~~~~~~~~~~
@@ -471,6 +473,16 @@ with e in 2-bit windows over its whole 32-bit field and compares it with m.
 A mismatch ends the job FAULT and no result bytes are written. The result does
 not depend on w0 or w1.
 
+X25519
+~~~~~~
+
+u and k are the 32-byte strings of RFC 7748, section 5. The dispatcher stages
+them as integers, least significant byte first, clears bit 255 of u and clamps
+k (bits 0 to 2 and bit 255 cleared, bit 254 set). A slot holds k as it was
+loaded, and the copy into the context clamps it. u is not reduced at staging,
+so a non-canonical u is accepted. The job takes one entropy word, and u' is
+written as 32 bytes in the same byte order.
+
 RSA public
 ~~~~~~~~~~
 
@@ -487,8 +499,9 @@ then p, q, d_p, d_q and q_inv (L/2 bytes each), 7L/2 + 4 bytes in all. The
 load program computes R^2 mod p, q and N and the three values n' = -x^-1 mod
 2^64, and checks p*q = N and q_inv*q = 1 mod p by public compares. A key that
 fails a check ends INVALID_INPUT and the slot stays empty. The KEY_LOAD program
-for RSA is not implemented yet. Its n' values need a 64-bit inverse, and no
-engine unit writes an integer product back to the context today.
+for RSA is not implemented yet, and the dispatcher does not stage KEY_LOAD at
+the RSA sizes (the slot would be written from the context after the program),
+so these pairs end NOT_SUPPORTED.
 
 The slot holds the key as 64-bit words, least significant word first, with
 h = L/16 words for a value modulo p or q and s = L/8 for one modulo N:
@@ -538,9 +551,11 @@ RSA context map
 
 Before an RSA job starts, the dispatcher places its operands in the context at
 the word addresses below. Every value of h or s words is followed by one zero
-word, so a field at RSA-4096 takes h + 1 or s + 1 words. RSA_PUBLIC uses m, N,
-e and n' of N only. The result is written over m, s words, and only then
-unloaded.
+word, so a field at RSA-4096 takes h + 1 or s + 1 words. RSA_PUBLIC stages m, N
+and e from its input. RSA_CRT_SIGN copies the whole slot to these addresses
+(e and the three n' values from the slot's last row) before it reads m, so that
+m is checked against the slot's N, and then takes w0 and w1. The result is
+written over m, s words, and only then unloaded.
 
 .. list-table:: RSA staging addresses (64-bit words)
    :header-rows: 1
@@ -574,18 +589,99 @@ unloaded.
    * - 984
      - R^2 mod q
 
-RSA_PUBLIC computes R mod N and R^2 mod N itself. Its n' of N must still be
-staged, because the engine has no 64-bit integer product that writes back to
-the context.
+RSA_PUBLIC computes n' of N, R mod N and R^2 mod N itself, so none of them
+is staged for it.
+
+EC context map
+~~~~~~~~~~~~~~
+
+Before an elliptic-curve job starts, the dispatcher places input field k of the
+table above (the key field left out, k counted from zero in buffer order) at
+word 16k. The private key, inline or copied from a slot, goes to word 128, and
+the entropy words go to word 144 upward in stream order. The program leaves
+result field k at word 160 + 16k, where the unload reads it. Every value is
+stored as 64-bit words, least significant first, followed by zero words up to
+the 16-word stride.
+
+.. list-table:: EC staging addresses (64-bit words)
+   :header-rows: 1
+
+   * - Opcode
+     - 0
+     - 16
+     - 32
+     - 48
+     - 64
+     - 128
+     - Entropy words at 144
+     - Results at 160, 176
+   * - ECDSA_SIGN
+     - e
+     -
+     -
+     -
+     -
+     - d
+     - 6, 8, 11 (P-256, P-384, P-521)
+     - r, s
+   * - ECDSA_VERIFY
+     - e
+     - r
+     - s
+     - Qx
+     - Qy
+     -
+     - none
+     - none
+   * - EC_KEYGEN
+     -
+     -
+     -
+     -
+     -
+     - d
+     - 1
+     - Qx, Qy
+   * - ECDH
+     - Px
+     - Py
+     -
+     -
+     -
+     - d
+     - 1
+     - x
+   * - X25519
+     - u
+     -
+     -
+     -
+     -
+     - k
+     - 1
+     - u'
 
 Range checks
 ~~~~~~~~~~~~
 
-Public inputs are checked while they are staged, and a failure ends the job
-INVALID_INPUT with no result: inline private keys 0 < d < n (and KEY_LOAD EC
-keys), ECDSA verify 0 < r < n and 0 < s < n, every NIST-curve input point
-coordinate below p, and RSA m < N. Point-on-curve checks are made by the
-engine program and end the job INVALID_INPUT too.
+Public inputs are checked as they are staged, one 64-bit word per cycle with
+the most significant word first, so the check takes the same time for every
+value. A failure ends the job INVALID_INPUT, starts no engine and writes no
+result. The checks are:
+
+- the private key d of ECDSA_SIGN, EC_KEYGEN and ECDH when it is inline, and
+  the key of a KEY_LOAD on P-256, P-384 or P-521: 0 < d < n;
+- ECDSA_VERIFY: 0 < r < n and 0 < s < n;
+- every NIST-curve input coordinate (Px and Py of ECDH, Qx and Qy of verify):
+  below p, zero allowed. A P-521 field has 66 bytes, so it can hold x + p,
+  which is refused;
+- RSA_PUBLIC and RSA_CRT_SIGN: m < N, with N from the input or from the slot
+  (m = 0 is allowed);
+- RSA_PUBLIC: e odd and greater than 1.
+
+The message representative e of ECDSA and the X25519 inputs are not checked.
+Point-on-curve checks are made by the engine program and end the job
+INVALID_INPUT too.
 
 Key slots and KEY_LOAD
 ~~~~~~~~~~~~~~~~~~~~~~

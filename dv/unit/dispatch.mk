@@ -6,17 +6,19 @@ DISPATCH_VFLAGS := --binary --timing --assert -O2 -Wno-fatal -j $(JOBS) --output
 DISPATCH_TB := $(DISPATCH_BUILD)/obj_tb/Vtb_dispatch
 DISPATCH_SOURCES := $(wildcard rtl/pkg/*.sv rtl/if/*.sv rtl/lib/*.sv rtl/host/msl_dispatch*.sv \
                     rtl/host/msl_keystore*.sv rtl/chk/msl_dispatch*.sv rtl/chk/msl_keystore*.sv \
-                    dv/unit/dispatch/tb_*.sv dv/unit/dispatch/tb_*.svh)
+                    dv/unit/dispatch/tb_*.sv dv/unit/dispatch/tb_*.svh dv/unit/dispatch/tb_dispatch.f)
 
 TESTS += test-dispatch test-dispatch-one-engine test-keystore test-pke-smoke
 
 .PHONY: test-dispatch test-dispatch-one-engine test-keystore test-pke-smoke dispatch-bench \
         dispatch-one-bench pke-smoke-bench
 
-$(DISPATCH_TB): $(DISPATCH_SOURCES) rtl/common.f rtl/host/dispatch.f rtl/host/dispatch_chk.f
+# The bench lists its own program table in place of the microcode package,
+# so that every pair of the specification can be staged against the model engine
+$(DISPATCH_TB): $(DISPATCH_SOURCES) rtl/host/dispatch.f rtl/host/dispatch_chk.f
 	$(VERILATOR) $(DISPATCH_VFLAGS) -Idv/unit/dispatch \
 	  --top-module tb_dispatch -Mdir $(DISPATCH_BUILD)/obj_tb -o Vtb_dispatch rtl/lint/verilator.vlt \
-	  -f rtl/common.f -f rtl/lib/lib_chk.f -f rtl/host/dispatch.f -f rtl/host/dispatch_chk.f \
+	  -f dv/unit/dispatch/tb_dispatch.f -f rtl/lib/lib_chk.f -f rtl/host/dispatch.f -f rtl/host/dispatch_chk.f \
 	  dv/unit/dispatch/tb_engine_model.sv dv/unit/dispatch/tb_dispatch.sv
 
 # A failed build removes the binary, so the tests report it instead of running a stale one
@@ -30,10 +32,10 @@ test-dispatch: dispatch-bench
 # The same bench on a one-engine dispatcher
 DISPATCH_ONE_TB := $(DISPATCH_BUILD)/obj_one/Vtb_dispatch
 
-$(DISPATCH_ONE_TB): $(DISPATCH_SOURCES) rtl/common.f rtl/host/dispatch.f rtl/host/dispatch_chk.f
+$(DISPATCH_ONE_TB): $(DISPATCH_SOURCES) rtl/host/dispatch.f rtl/host/dispatch_chk.f
 	$(VERILATOR) $(DISPATCH_VFLAGS) -Idv/unit/dispatch -GNUM_ENGINES=1 \
 	  --top-module tb_dispatch -Mdir $(DISPATCH_BUILD)/obj_one -o Vtb_dispatch rtl/lint/verilator.vlt \
-	  -f rtl/common.f -f rtl/lib/lib_chk.f -f rtl/host/dispatch.f -f rtl/host/dispatch_chk.f \
+	  -f dv/unit/dispatch/tb_dispatch.f -f rtl/lib/lib_chk.f -f rtl/host/dispatch.f -f rtl/host/dispatch_chk.f \
 	  dv/unit/dispatch/tb_engine_model.sv dv/unit/dispatch/tb_dispatch.sv
 
 dispatch-one-bench:

@@ -30,6 +30,7 @@ module tb_dispatch #(
   msl_dma_rd_if stage_rd ();
   msl_dma_wr_if unload_wr ();
   msl_key_if key ();
+  msl_key_if key_store ();
   msl_stream_if #(.DATA_BITS(64)) entropy ();
   msl_eng_if #(.WORD_BITS(64)) eng[NUM_ENGINES] ();
   msl_fnrst_if fn_dispatch ();
@@ -64,7 +65,7 @@ module tb_dispatch #(
       .clk          (clk),
       .rst_n        (rst_n),
       .tamper       (tamper),
-      .key          (key),
+      .key          (key_store),
       .fnrst        (fn_key),
       .key_cmd_valid(key_cmd_valid),
       .key_cmd_all  (key_cmd_all),
@@ -72,6 +73,54 @@ module tb_dispatch #(
       .key_busy     (key_busy),
       .scrub_done   (key_scrub_done)
   );
+
+  // KEY STORE PORT
+  // The bench can take the reserve and load channels while the dispatcher
+  // leaves them idle, to write slots that no staged KEY_LOAD writes yet.
+  logic bench_keys = 1'b0;
+  logic bench_rsv_valid = 1'b0;
+  slot_t bench_rsv_slot = '0;
+  key_type_t bench_rsv_type = KEY_NONE;
+  logic [NUM_FUNCS-1:0] bench_rsv_owner = '0;
+  logic bench_ld_valid = 1'b0;
+  slot_t bench_ld_slot = '0;
+  logic [8:0] bench_ld_word = '0;
+  logic [63:0] bench_ld_data = '0;
+  logic bench_ld_commit = 1'b0;
+
+  assign key.slot_valid = key_store.slot_valid;
+  assign key.slot_loading = key_store.slot_loading;
+  assign key.slot_type = key_store.slot_type;
+  assign key.slot_owner = key_store.slot_owner;
+  assign key.slot_gen = key_store.slot_gen;
+  assign key_store.rsv_valid = bench_keys ? bench_rsv_valid : key.rsv_valid;
+  assign key_store.rsv_slot = bench_keys ? bench_rsv_slot : key.rsv_slot;
+  assign key_store.rsv_type = bench_keys ? bench_rsv_type : key.rsv_type;
+  assign key_store.rsv_owner = bench_keys ? bench_rsv_owner : key.rsv_owner;
+  assign key.rsv_ready = !bench_keys && key_store.rsv_ready;
+  assign key.rsv_ok = key_store.rsv_ok;
+  assign key.rsv_gen = key_store.rsv_gen;
+  assign key_store.cp_valid = key.cp_valid;
+  assign key_store.cp_slot = key.cp_slot;
+  assign key_store.cp_func = key.cp_func;
+  assign key_store.cp_type = key.cp_type;
+  assign key_store.cp_gen = key.cp_gen;
+  assign key_store.cp_rows = key.cp_rows;
+  assign key.cp_ready = key_store.cp_ready;
+  assign key.row_valid = key_store.row_valid;
+  assign key.row_index = key_store.row_index;
+  assign key.row_data = key_store.row_data;
+  assign key.row_last = key_store.row_last;
+  assign key.cp_revoked = key_store.cp_revoked;
+  assign key_store.ld_valid = bench_keys ? bench_ld_valid : key.ld_valid;
+  assign key_store.ld_slot = bench_keys ? bench_ld_slot : key.ld_slot;
+  assign key_store.ld_word = bench_keys ? bench_ld_word : key.ld_word;
+  assign key_store.ld_data = bench_keys ? bench_ld_data : key.ld_data;
+  assign key_store.ld_commit = bench_keys ? bench_ld_commit : key.ld_commit;
+  assign key_store.ld_cancel = bench_keys ? 1'b0 : key.ld_cancel;
+  assign key.ld_ready = !bench_keys && key_store.ld_ready;
+  assign key.ld_done = !bench_keys && key_store.ld_done;
+  assign key.ld_revoked = key_store.ld_revoked;
 
   // A second key store with the bench as its only client, for request
   // timing that the stager never produces
@@ -95,6 +144,8 @@ module tb_dispatch #(
 
   logic [NUM_ENGINES-1:0] eng_busy_view;
   logic [NUM_ENGINES-1:0][NUM_CTX-1:0] ctx_zeroed;
+  logic [63:0] eng_snap[NUM_ENGINES][CTX_WORDS];
+  int eng_starts[NUM_ENGINES];
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
     assign eng_busy_view[e] = eng[e].busy;
@@ -104,7 +155,9 @@ module tb_dispatch #(
         .rst_n   (rst_n),
         .eng     (eng[e]),
         .conflict(conflict[e]),
-        .zeroed  (ctx_zeroed[e])
+        .zeroed  (ctx_zeroed[e]),
+        .snap    (eng_snap[e]),
+        .starts  (eng_starts[e])
     );
   end
 
@@ -200,12 +253,16 @@ module tb_dispatch #(
       axi_id_t pres_id;
       if (stage_rd.req_valid && stage_rd.req_ready) begin
         int words;
+        int pad;
         rd_requests++;
         rd_ids.push_back(stage_rd.req_id);
         words = (int'(stage_rd.req_bytes) + 7) / 8;
+        pad = 8 * words - int'(stage_rd.req_bytes);
         for (int k = 0; k < words; k++) begin
           rword_t w;
-          for (int b = 0; b < 8; b++) w.data[8*(7-b)+:8] = mem_byte(stage_rd.req_addr + 8 * k + b);
+          // A field of a length that is not a multiple of 8 is padded with zeros at the top
+          for (int b = 0; b < 8; b++)
+          w.data[8*(7-b)+:8] = (8 * k + b < pad) ? 8'h00 : mem_byte(stage_rd.req_addr + 8 * k + b - pad);
           w.last = (k == words - 1);
           w.err  = (stage_rd.req_addr >= rd_err_lo) && (stage_rd.req_addr <= rd_err_hi);
           w.due  = cycle + rd_latency + k;
@@ -258,6 +315,7 @@ module tb_dispatch #(
     axi_id_t id;
     logic [63:0] addr;
     int words;
+    int pad;
     int got;
     func_t func;
   } wreq_t;
@@ -276,6 +334,7 @@ module tb_dispatch #(
   logic [63:0] wr_err_lo = '1;
   logic [63:0] wr_err_hi = '0;
   int wr_requests = 0;
+  int wr_pad_dirty = 0;  // nonzero bytes sent in the padding of a field
   axi_id_t wr_ids[$];
 
   assign unload_wr.req_ready = rst_n;
@@ -297,6 +356,7 @@ module tb_dispatch #(
         r.id = unload_wr.req_id;
         r.addr = unload_wr.req_addr;
         r.words = (int'(unload_wr.req_bytes) + 7) / 8;
+        r.pad = 8 * r.words - int'(unload_wr.req_bytes);
         r.got = 0;
         r.func = unload_wr.req_func;
         wr_open.push_back(r);
@@ -304,8 +364,11 @@ module tb_dispatch #(
         wr_ids.push_back(unload_wr.req_id);
       end
       if (unload_wr.data_valid && unload_wr.data_ready) begin
-        for (int b = 0; b < 8; b++)
-        memory[wr_open[0].addr+8*wr_open[0].got+b] = unload_wr.data[8*(7-b)+:8];
+        for (int b = 0; b < 8; b++) begin
+          if (8 * wr_open[0].got + b >= wr_open[0].pad)
+            memory[wr_open[0].addr+8*wr_open[0].got+b-wr_open[0].pad] = unload_wr.data[8*(7-b)+:8];
+          else if (unload_wr.data[8*(7-b)+:8] != 8'h00) wr_pad_dirty++;
+        end
         wr_open[0].got++;
         if (wr_open[0].got == wr_open[0].words) begin
           wrsp_t s;
@@ -501,11 +564,67 @@ module tb_dispatch #(
   // REFERENCE DECODE, FROM THE CHECK ORDER OF THE SPECIFICATION
   logic ref_valid[NUM_SLOTS];
   logic [63:0] ref_owner[NUM_SLOTS];
+  logic [7:0] ref_size[NUM_SLOTS];
+
+  // Pairs of the bench program table that the dispatcher stages
+  function automatic logic ref_supported(input logic [7:0] op, input logic [7:0] size);
+    if (op == 8'h08 && size >= 8'h04) return 1'b0;  // RSA KEY_LOAD is not staged
+    if (op == 8'h03 && size == 8'h01) return 1'b0;  // left out of the bench program table
+    return 1'b1;
+  endfunction
+
+  function automatic int field_len(input logic [7:0] size);
+    case (size)
+      8'h00, 8'h03: return 32;
+      8'h01: return 48;
+      8'h02: return 66;
+      8'h04: return 256;
+      8'h05: return 384;
+      default: return 512;
+    endcase
+  endfunction
+
+  function automatic void ref_lengths(input desc_t d, output int want_in, output int want_out);
+    int l;
+    int k;
+    l = field_len(d.size);
+    k = d.key_in_slot ? 0 : l;
+    want_out = 0;
+    case (d.opcode)
+      8'h01: begin
+        want_in  = l + k;
+        want_out = 2 * l;
+      end
+      8'h02: want_in = 5 * l;
+      8'h03: begin
+        want_in  = k;
+        want_out = 2 * l;
+      end
+      8'h04: begin
+        want_in  = 2 * l + k;
+        want_out = l;
+      end
+      8'h05: begin
+        want_in  = l + k;
+        want_out = l;
+      end
+      8'h06: begin
+        want_in  = l;
+        want_out = l;
+      end
+      8'h07: begin
+        want_in  = 2 * l + 4;
+        want_out = l;
+      end
+      default: want_in = (d.size >= 8'h04) ? 7 * l / 2 + 4 : l;
+    endcase
+  endfunction
 
   function automatic status_e ref_decode(input desc_t d, input func_t func,
                                          input logic tamper_level);
-    logic [31:0] want_in;
-    logic [31:0] want_out;
+    int want_in;
+    int want_out;
+    logic slot_job;
     if (d.opcode < 8'h01 || d.opcode > 8'h08) return STS_INVALID_OPCODE;
     if (d.reserved_hi != 0 || d.flags_rsvd != 0 || d.slot_rsvd != 0) return STS_RESERVED_FIELD;
     if (d.opcode != 8'h08 && d.owner_mask != 0) return STS_RESERVED_FIELD;
@@ -517,14 +636,16 @@ module tb_dispatch #(
       8'h06, 8'h07: if (d.size < 8'h04 || d.size > 8'h06) return STS_INVALID_SIZE;
       default: if (d.size > 8'h06) return STS_INVALID_SIZE;
     endcase
-    if (!((d.opcode == 8'h01 || d.opcode == 8'h08) && d.size == 8'h00)) return STS_NOT_SUPPORTED;
+    if (!ref_supported(d.opcode, d.size)) return STS_NOT_SUPPORTED;
     if (d.opcode == 8'h08 && func != 0) return STS_PERMISSION;
-    want_in  = (d.opcode == 8'h08) ? 32 : (d.key_in_slot ? 32 : 64);
-    want_out = (d.opcode == 8'h08) ? 0 : 64;
-    if (d.in_len != want_in || d.out_len != want_out) return STS_INVALID_LENGTH;
-    if (tamper_level && (d.key_in_slot || d.opcode == 8'h08)) return STS_TAMPER;
+    ref_lengths(d, want_in, want_out);
+    if (d.in_len != 32'(want_in) || d.out_len != 32'(want_out)) return STS_INVALID_LENGTH;
+    slot_job = d.key_in_slot || d.opcode == 8'h08 || d.opcode == 8'h06;
+    if (tamper_level && slot_job) return STS_TAMPER;
     if (d.opcode == 8'h08 && ref_valid[d.slot]) return STS_KEY_ACCESS;
-    if (d.key_in_slot && !(ref_valid[d.slot] && ref_owner[d.slot][func])) return STS_KEY_ACCESS;
+    if (d.opcode == 8'h06 && !d.key_in_slot) return STS_KEY_ACCESS;
+    if (d.key_in_slot && !(ref_valid[d.slot] && ref_owner[d.slot][func] && ref_size[d.slot] == d.size))
+      return STS_KEY_ACCESS;
     return STS_SUCCESS;
   endfunction
 
@@ -574,6 +695,7 @@ module tb_dispatch #(
     for (int s = 0; s < NUM_SLOTS; s++) begin
       ref_valid[s] = 1'b0;
       ref_owner[s] = '0;
+      ref_size[s] = '0;
     end
     wait_cycles(5);
     @(negedge clk);

@@ -97,7 +97,8 @@
         if (d.opcode == 8'h08) begin
           ref_valid[d.slot] = 1'b1;
           ref_owner[d.slot] = d.owner_mask;
-        end else begin
+          ref_size[d.slot] = d.size;
+        end else if (d.opcode == 8'h01 && d.size == 8'h00) begin
           check(get_field(d.out_addr + 32) == E_VALUE, $sformatf("descriptor %0d s field", n));
           check(get_field(d.out_addr) == D_VALUE, $sformatf("descriptor %0d r field", n));
         end
@@ -791,6 +792,660 @@
     end_case("keystore_zeroize_time");
   endtask
 
+
+  // STAGING MAPS OF EVERY OPCODE AND SIZE
+  // Curve values typed in from NIST SP 800-186, "Recommendations for
+  // Discrete Logarithm-based Cryptography: Elliptic Curve Domain Parameters",
+  // section 3.2.1: the field primes p and the group orders n.
+  typedef logic [4095:0] big_t;
+
+  localparam big_t P256_P = 256'hFFFFFFFF00000001000000000000000000000000FFFFFFFFFFFFFFFFFFFFFFFF;
+  localparam big_t P384_P = {
+    128'hFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFF, 128'hFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFE, 128'hFFFFFFFF0000000000000000FFFFFFFF
+  };
+  localparam big_t P384_N = {
+    128'hFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFF, 128'hFFFFFFFFFFFFFFFFC7634D81F4372DDF, 128'h581A0DB248B0A77AECEC196ACCC52973
+  };
+  localparam big_t P521_P = (big_t'(1) << 521) - 1;
+  localparam big_t P521_N = 521'h1fffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffa51868783bf2f966b7fcc0148f709a5d03bb5c9b8899c47aebb6fb71e91386409;
+
+  localparam logic [7:0] OP_SIGN = 8'h01;
+  localparam logic [7:0] OP_VERIFY = 8'h02;
+  localparam logic [7:0] OP_KEYGEN = 8'h03;
+  localparam logic [7:0] OP_DH = 8'h04;
+  localparam logic [7:0] OP_X = 8'h05;
+  localparam logic [7:0] OP_CRT = 8'h06;
+  localparam logic [7:0] OP_PUBLIC = 8'h07;
+  localparam logic [7:0] OP_LOAD = 8'h08;
+
+  function automatic big_t curve_p(input logic [7:0] size);
+    /*verilator no_inline_task*/
+    case (size)
+      8'h01:   return P384_P;
+      8'h02:   return P521_P;
+      default: return P256_P;
+    endcase
+  endfunction
+
+  function automatic big_t curve_n(input logic [7:0] size);
+    /*verilator no_inline_task*/
+    case (size)
+      8'h01:   return P384_N;
+      8'h02:   return P521_N;
+      default: return big_t'(N256);
+    endcase
+  endfunction
+
+  function automatic int size_words_of(input logic [7:0] size);
+    /*verilator no_inline_task*/
+    return (field_len(size) + 7) / 8;
+  endfunction
+
+  task automatic put_value(input logic [63:0] addr, input big_t value, input int bytes);
+    for (int i = 0; i < bytes; i++) memory[addr+i] = value[8*(bytes-1-i)+:8];
+  endtask
+
+  task automatic put_little(input logic [63:0] addr, input big_t value, input int bytes);
+    for (int i = 0; i < bytes; i++) memory[addr+i] = value[8*i+:8];
+  endtask
+
+  function automatic big_t get_value(input logic [63:0] addr, input int bytes);
+    big_t value;
+    value = '0;
+    for (int i = 0; i < bytes; i++) value[8*(bytes-1-i)+:8] = mem_byte(addr + i);
+    return value;
+  endfunction
+
+  function automatic big_t get_little(input logic [63:0] addr, input int bytes);
+    big_t value;
+    value = '0;
+    for (int i = 0; i < bytes; i++) value[8*i+:8] = mem_byte(addr + i);
+    return value;
+  endfunction
+
+  function automatic big_t filled(input int bytes, input logic [7:0] value);
+    /*verilator no_inline_task*/
+    big_t result;
+    result = '0;
+    for (int i = 0; i < bytes; i++) result[8*i+:8] = value;
+    return result;
+  endfunction
+
+  task automatic fill_bytes(input logic [63:0] addr, input int bytes, input logic [7:0] value);
+    for (int i = 0; i < bytes; i++) memory[addr+i] = value;
+  endtask
+
+  // A value of the given bytes with a recognizable pattern, a run length
+  // byte of 1 and a status byte that selects success in the model engine
+  function automatic big_t pattern(input int bytes, input logic [7:0] seed);
+    /*verilator no_inline_task*/
+    big_t value;
+    value = '0;
+    for (int i = 0; i < bytes; i++) value[8*i+:8] = seed + 8'(7 * i);
+    value[15:0] = 16'h0100;
+    return value;
+  endfunction
+
+  function automatic desc_t job_desc(input logic [7:0] op, input logic [7:0] size, input logic in_slot,
+                                     input slot_t slot, input logic [63:0] in_addr,
+                                     input logic [63:0] out_addr);
+    desc_t d;
+    int want_in;
+    int want_out;
+    d = '0;
+    d.opcode = op;
+    d.size = size;
+    d.key_in_slot = in_slot;
+    d.slot = (in_slot || op == OP_LOAD) ? slot : '0;
+    d.in_addr = in_addr;
+    d.out_addr = out_addr;
+    ref_lengths(d, want_in, want_out);
+    d.in_len = 32'(want_in);
+    d.out_len = 32'(want_out);
+    return d;
+  endfunction
+
+  // Runs one job and returns the engine that started it, or -1
+  task automatic run_job(input job_t tag, input func_t func, input desc_t d, output status_e status,
+                         output int engine);
+    logic timed_out;
+    int starts_before[NUM_ENGINES];
+    for (int e = 0; e < NUM_ENGINES; e++) starts_before[e] = eng_starts[e];
+    end_count[tag] = 0;
+    submit(tag, func, d);
+    wait_end(tag, timed_out);
+    check(!timed_out, $sformatf("job %0d (op %02x size %02x) never ended", tag, d.opcode, d.size));
+    status = end_status_of[tag];
+    engine = -1;
+    for (int e = 0; e < NUM_ENGINES; e++) if (eng_starts[e] != starts_before[e]) engine = e;
+  endtask
+
+  // Words base .. base + count - 1 of the context an engine last started
+  function automatic big_t snap_value(input int engine, input int base, input int count);
+    big_t value;
+    value = '0;
+    for (int k = 0; k < count; k++) value[64*k+:64] = eng_snap[engine][base+k];
+    return value;
+  endfunction
+
+  // A value staged least significant word first and followed by zero words up to the stride
+  task automatic expect_staged(input int engine, input int base, input big_t value, input int words,
+                               input int span, input string what);
+    if (engine < 0) begin
+      check(1'b0, $sformatf("%s: no engine started", what));
+    end else begin
+      check(snap_value(engine, base, words) == value, $sformatf(
+            "%s: staged %h, expected %h", what, snap_value(engine, base, words), value));
+      check(snap_value(engine, base + words, span - words) == '0, $sformatf("%s: words above it not zero", what));
+    end
+  endtask
+
+  task automatic load_key(input job_t tag, input logic [7:0] size, input slot_t slot, input big_t value,
+                          input logic [63:0] owner, input status_e want);
+    status_e st;
+    int engine;
+    desc_t d;
+    if (size == 8'h03) put_little(OPERAND_BASE + 64'h3000, value, 32);
+    else put_value(OPERAND_BASE + 64'h3000, value, field_len(size));
+    d = job_desc(OP_LOAD, size, 1'b0, slot, OPERAND_BASE + 64'h3000, '0);
+    d.owner_mask = owner;
+    run_job(tag, 0, d, st, engine);
+    expect_status(st, want, $sformatf("load size %02x into slot %0d", size, slot));
+    check(engine == -1, "KEY_LOAD started an engine");
+    if (want == STS_SUCCESS) begin
+      ref_valid[slot] = 1'b1;
+      ref_owner[slot] = owner;
+      ref_size[slot]  = size;
+    end
+  endtask
+
+  // One NIST-curve opcode, inline key or slot key, with every field checked in
+  // the context and in the output buffer
+  task automatic ec_job(input job_t tag, input logic [7:0] op, input logic [7:0] size, input logic in_slot,
+                        input slot_t slot, input big_t slot_key);
+    int l;
+    int words;
+    int fields;
+    big_t value[5];
+    big_t key;
+    desc_t d;
+    status_e st;
+    int engine;
+    int writes_before;
+    string what;
+    l = field_len(size);
+    words = size_words_of(size);
+    what = $sformatf("op %02x size %02x %s", op, size, in_slot ? "slot key" : "inline key");
+    case (op)
+      OP_SIGN: fields = 1;
+      OP_VERIFY: fields = 5;
+      OP_KEYGEN: fields = 0;
+      default: fields = 2;
+    endcase
+    for (int k = 0; k < fields; k++) begin
+      value[k] = pattern(l, 8'(16 * k + 3));
+      // Below the bound, with the top bits set where the bound allows
+      if (op == OP_VERIFY && (k == 1 || k == 2)) value[k] = curve_n(size) - big_t'(k);
+      if ((op == OP_VERIFY && k >= 3) || op == OP_DH) value[k] = curve_p(size) - big_t'(1 + k);
+      value[k][15:0] = 16'h0100;
+      put_value(OPERAND_BASE + l * k, value[k], l);
+    end
+    key = in_slot ? slot_key : curve_n(size) - big_t'(2);
+    if (!in_slot) put_value(OPERAND_BASE + l * fields, key, l);
+    fill_bytes(RESULT_BASE, 2 * l, 8'h5A);
+    d = job_desc(op, size, in_slot, slot, OPERAND_BASE, RESULT_BASE);
+    writes_before = wr_requests;
+    run_job(tag, 1, d, st, engine);
+    expect_status(st, STS_SUCCESS, what);
+    for (int k = 0; k < fields; k++)
+      expect_staged(engine, EC_IN_BASE + EC_FIELD_STRIDE * k, value[k], words, EC_FIELD_STRIDE,
+                    $sformatf("%s input field %0d", what, k));
+    if (op != OP_VERIFY) expect_staged(engine, EC_KEY_BASE, key, words, EC_FIELD_STRIDE, $sformatf("%s key", what));
+    case (op)
+      OP_SIGN: begin
+        check(get_value(RESULT_BASE, l) == key, $sformatf("%s: r field", what));
+        check(get_value(RESULT_BASE + l, l) == value[0], $sformatf("%s: s field", what));
+      end
+      OP_KEYGEN: begin
+        check(get_value(RESULT_BASE, l) == key, $sformatf("%s: Qx field", what));
+        check(get_value(RESULT_BASE + l, l) == '0, $sformatf("%s: Qy field", what));
+      end
+      OP_DH: begin
+        check(get_value(RESULT_BASE, l) == value[0], $sformatf("%s: x field", what));
+        check(get_value(RESULT_BASE + l, l) == filled(l, 8'h5A), $sformatf("%s: wrote past its output", what));
+      end
+      default: check(wr_requests == writes_before, $sformatf("%s: verify wrote a result", what));
+    endcase
+  endtask
+
+  task automatic case_staging_maps();
+    logic [7:0] sizes[3] = '{8'h00, 8'h01, 8'h02};
+    logic [7:0] ops[4] = '{OP_SIGN, OP_VERIFY, OP_KEYGEN, OP_DH};
+    int tag;
+    begin_case();
+    reset_all();
+    tag = 0;
+    for (int z = 0; z < 3; z++) begin
+      big_t slot_key;
+      slot_key = curve_n(sizes[z]) - big_t'(5 + z);
+      load_key(job_t'(tag++), sizes[z], slot_t'(10 + z), slot_key, 64'h2, STS_SUCCESS);
+      for (int o = 0; o < 4; o++) begin
+        if (ops[o] == OP_KEYGEN && sizes[z] == 8'h01) continue;
+        ec_job(job_t'(tag++), ops[o], sizes[z], 1'b0, '0, '0);
+        if (ops[o] != OP_VERIFY) ec_job(job_t'(tag++), ops[o], sizes[z], 1'b1, slot_t'(10 + z), slot_key);
+      end
+    end
+    check(wr_pad_dirty == 0, $sformatf("%0d nonzero bytes in the padding of result fields", wr_pad_dirty));
+    end_case("dispatch_staging_maps");
+  endtask
+
+  // RANGE CHECKS AT THEIR EDGES
+  // A refused job ends INVALID_INPUT without starting an engine or writing.
+  task automatic range_job(input job_t tag, input logic [7:0] op, input logic [7:0] size, input int field,
+                           input big_t value, input status_e want, input string what);
+    int l;
+    int fields;
+    desc_t d;
+    status_e st;
+    int engine;
+    int writes_before;
+    l = field_len(size);
+    fields = (op == OP_VERIFY) ? 5 : (op == OP_DH) ? 3 : 2;
+    for (int k = 0; k < fields; k++) begin
+      big_t base_value;
+      base_value = (op == OP_DH && k < 2) ? curve_p(size) - big_t'(9) : curve_n(size) - big_t'(9);
+      if (op == OP_VERIFY && k >= 3) base_value = curve_p(size) - big_t'(9);
+      if (k == 0 && op != OP_DH) base_value = pattern(l, 8'h33);
+      if (k == 0) base_value[15:0] = 16'h0100;
+      put_value(OPERAND_BASE + l * k, (k == field) ? value : base_value, l);
+    end
+    d = job_desc(op, size, 1'b0, '0, OPERAND_BASE, RESULT_BASE);
+    writes_before = wr_requests;
+    run_job(tag, 1, d, st, engine);
+    expect_status(st, want, what);
+    if (want != STS_SUCCESS) begin
+      check(engine == -1, $sformatf("%s: engine started", what));
+      check(wr_requests == writes_before, $sformatf("%s: result written", what));
+    end
+  endtask
+
+  typedef struct {
+    logic [7:0] op;
+    logic [7:0] size;
+    int field;
+    big_t value;
+    status_e want;
+    string what;
+  } range_vector_t;
+
+  range_vector_t range_vectors[$];
+
+  task automatic add_range(input logic [7:0] op, input logic [7:0] size, input int field, input big_t value,
+                           input status_e want, input string what);
+    range_vector_t v;
+    v.op = op;
+    v.size = size;
+    v.field = field;
+    v.value = value;
+    v.want = want;
+    v.what = what;
+    range_vectors.push_back(v);
+  endtask
+
+  task automatic run_range_vectors(inout int tag);
+    foreach (range_vectors[i]) begin
+      range_job(job_t'(tag % 16), range_vectors[i].op, range_vectors[i].size, range_vectors[i].field,
+                range_vectors[i].value, range_vectors[i].want, range_vectors[i].what);
+      tag++;
+    end
+    range_vectors.delete();
+  endtask
+
+  task automatic case_range_edges();
+    int tag;
+    begin_case();
+    reset_all();
+    tag = 0;
+    for (int z = 0; z < 3; z++) begin
+      logic [7:0] size;
+      big_t n;
+      big_t p;
+      size = 8'(z);
+      n = curve_n(size);
+      p = curve_p(size);
+
+      // Inline private keys of sign, keygen and ECDH: 0 < d < n
+      add_range(OP_SIGN, size, 1, '0, STS_INVALID_INPUT, $sformatf("size %0d sign d = 0", z));
+      add_range(OP_SIGN, size, 1, big_t'(1), STS_SUCCESS, $sformatf("size %0d sign d = 1", z));
+      add_range(OP_SIGN, size, 1, n - 1, STS_SUCCESS, $sformatf("size %0d sign d = n - 1", z));
+      add_range(OP_SIGN, size, 1, n, STS_INVALID_INPUT, $sformatf("size %0d sign d = n", z));
+      add_range(OP_DH, size, 2, n, STS_INVALID_INPUT, $sformatf("size %0d ECDH d = n", z));
+      add_range(OP_DH, size, 2, '0, STS_INVALID_INPUT, $sformatf("size %0d ECDH d = 0", z));
+      if (size != 8'h01) begin
+        add_range(OP_KEYGEN, size, 0, n, STS_INVALID_INPUT, $sformatf("size %0d keygen d = n", z));
+        add_range(OP_KEYGEN, size, 0, n - 1, STS_SUCCESS, $sformatf("size %0d keygen d = n - 1", z));
+      end
+
+      // Verify: 0 < r < n and 0 < s < n
+      for (int k = 1; k <= 2; k++) begin
+        add_range(OP_VERIFY, size, k, '0, STS_INVALID_INPUT, $sformatf("size %0d verify field %0d = 0", z, k));
+        add_range(OP_VERIFY, size, k, big_t'(1), STS_SUCCESS, $sformatf("size %0d verify field %0d = 1", z, k));
+        add_range(OP_VERIFY, size, k, n - 1, STS_SUCCESS, $sformatf("size %0d verify field %0d = n - 1", z, k));
+        add_range(OP_VERIFY, size, k, n, STS_INVALID_INPUT, $sformatf("size %0d verify field %0d = n", z, k));
+      end
+
+      // Point coordinates: below p, zero allowed. A P-521 field holds x + p.
+      for (int k = 0; k < 2; k++) begin
+        add_range(OP_DH, size, k, big_t'(16'h0100), STS_SUCCESS, $sformatf("size %0d ECDH coordinate %0d small", z, k));
+        add_range(OP_DH, size, k, p - 1, STS_SUCCESS, $sformatf("size %0d ECDH coordinate %0d = p - 1", z, k));
+        add_range(OP_DH, size, k, p, STS_INVALID_INPUT, $sformatf("size %0d ECDH coordinate %0d = p", z, k));
+        add_range(OP_VERIFY, size, k + 3, p, STS_INVALID_INPUT, $sformatf("size %0d verify Q coordinate %0d = p", z, k));
+        add_range(OP_VERIFY, size, k + 3, '0, STS_SUCCESS, $sformatf("size %0d verify Q coordinate %0d = 0", z, k));
+        if (size == 8'h02) begin
+          add_range(OP_DH, size, k, p + 5, STS_INVALID_INPUT, $sformatf("P-521 ECDH coordinate %0d = 5 + p", k));
+          add_range(OP_VERIFY, size, k + 3, p + p - 1, STS_INVALID_INPUT, $sformatf("P-521 verify Q coordinate %0d = 2p - 1", k));
+        end
+      end
+
+      run_range_vectors(tag);
+
+      // KEY_LOAD: 0 < d < n, the slot stays empty when refused
+      load_key(job_t'(tag++ % 16), size, slot_t'(20 + z), n, 64'h2, STS_INVALID_INPUT);
+      load_key(job_t'(tag++ % 16), size, slot_t'(20 + z), '0, 64'h2, STS_INVALID_INPUT);
+      check(!key.slot_valid[20+z] && !key.slot_loading[20+z], $sformatf("size %0d slot not empty after refused loads", z));
+      load_key(job_t'(tag++ % 16), size, slot_t'(20 + z), n - 1, 64'h2, STS_SUCCESS);
+    end
+    end_case("dispatch_range_edges");
+  endtask
+
+  // X25519 BYTE ORDER AND CLAMPING
+  function automatic big_t clamp(input big_t k);
+    /*verilator no_inline_task*/
+    big_t c;
+    c = k;
+    c[2:0] = 3'd0;
+    c[255] = 1'b0;
+    c[254] = 1'b1;
+    return c;
+  endfunction
+
+  task automatic case_x25519();
+    big_t u;
+    big_t k;
+    big_t masked;
+    desc_t d;
+    status_e st;
+    int engine;
+    begin_case();
+    reset_all();
+    for (int i = 0; i < 32; i++) begin
+      u[8*i+:8] = 8'(8'h91 + 13 * i);
+      k[8*i+:8] = 8'(8'h27 + 29 * i);
+    end
+    u[15:0] = 16'h0100;
+    u[255] = 1'b1;
+    k[2:0] = 3'b111;
+    k[255] = 1'b1;
+    k[254] = 1'b0;
+    masked = u;
+    masked[255] = 1'b0;
+
+    // Inline k
+    put_little(OPERAND_BASE, u, 32);
+    put_little(OPERAND_BASE + 32, k, 32);
+    fill_bytes(RESULT_BASE, 64, 8'h5A);
+    d = job_desc(OP_X, 8'h03, 1'b0, '0, OPERAND_BASE, RESULT_BASE);
+    run_job(1, 1, d, st, engine);
+    expect_status(st, STS_SUCCESS, "X25519 inline k");
+    expect_staged(engine, EC_IN_BASE, masked, 4, EC_FIELD_STRIDE, "X25519 u");
+    expect_staged(engine, EC_KEY_BASE, clamp(k), 4, EC_FIELD_STRIDE, "X25519 inline k");
+    check(get_little(RESULT_BASE, 32) == masked, $sformatf(
+          "u' bytes %h, expected %h", get_little(RESULT_BASE, 32), masked));
+    check(get_value(RESULT_BASE + 32, 32) == {32{8'h5A}}, "X25519 wrote past its output");
+
+    // k from a slot, where it is kept as loaded
+    load_key(2, 8'h03, 9, k, 64'h2, STS_SUCCESS);
+    put_little(OPERAND_BASE, u, 32);
+    d = job_desc(OP_X, 8'h03, 1'b1, 9, OPERAND_BASE, RESULT_BASE + 64);
+    run_job(3, 1, d, st, engine);
+    expect_status(st, STS_SUCCESS, "X25519 slot k");
+    expect_staged(engine, EC_KEY_BASE, clamp(k), 4, EC_FIELD_STRIDE, "X25519 slot k");
+    check(get_little(RESULT_BASE + 64, 32) == masked, "X25519 slot k result");
+
+    // A zero result ends with its status and writes nothing
+    u[7:0] = 8'hF2;
+    put_little(OPERAND_BASE, u, 32);
+    fill_bytes(RESULT_BASE + 128, 32, 8'h5A);
+    d = job_desc(OP_X, 8'h03, 1'b0, '0, OPERAND_BASE, RESULT_BASE + 128);
+    run_job(4, 1, d, st, engine);
+    expect_status(st, STS_ZERO_RESULT, "X25519 zero result");
+    check(get_value(RESULT_BASE + 128, 32) == {32{8'h5A}}, "X25519 zero result was written");
+    end_case("dispatch_x25519");
+  endtask
+
+  // RSA STAGING, RANGE CHECKS AND SLOT COPY
+  function automatic big_t modulus_of(input logic [7:0] size, input logic [7:0] seed);
+    /*verilator no_inline_task*/
+    big_t n;
+    int bits;
+    bits = 8 * field_len(size);
+    n = '0;
+    for (int i = 0; i < bits / 8; i++) n[8*i+:8] = 8'(seed + 8'(11 * i));
+    n[bits-1] = 1'b1;
+    n[0] = 1'b1;
+    return n;
+  endfunction
+
+  typedef struct {
+    big_t n;
+    logic [31:0] e;
+    big_t m;
+    status_e want;
+    string what;
+  } public_vector_t;
+
+  public_vector_t public_vectors[$];
+
+  task automatic add_public(input big_t n, input logic [31:0] e, input big_t m, input status_e want,
+                            input string what);
+    public_vector_t v;
+    v.n = n;
+    v.e = e;
+    v.m = m;
+    v.want = want;
+    v.what = what;
+    public_vectors.push_back(v);
+  endtask
+
+  task automatic public_job(input job_t tag, input logic [7:0] size, input big_t n, input logic [31:0] e,
+                            input big_t m, input status_e want, input string what);
+    int l;
+    desc_t d;
+    status_e st;
+    int engine;
+    int writes_before;
+    l = field_len(size);
+    put_value(OPERAND_BASE, n, l);
+    put_value(OPERAND_BASE + l, big_t'(e), 4);
+    put_value(OPERAND_BASE + l + 4, m, l);
+    fill_bytes(RESULT_BASE, l + 8, 8'h5A);
+    d = job_desc(OP_PUBLIC, size, 1'b0, '0, OPERAND_BASE, RESULT_BASE);
+    writes_before = wr_requests;
+    run_job(tag, 3, d, st, engine);
+    expect_status(st, want, what);
+    if (want == STS_SUCCESS) begin
+      expect_staged(engine, RSA_N_BASE, n, l / 8, l / 8 + 1, $sformatf("%s: N", what));
+      expect_staged(engine, RSA_E_BASE, big_t'(e), 1, 2, $sformatf("%s: e", what));
+      expect_staged(engine, RSA_M_BASE, m, l / 8, l / 8 + 1, $sformatf("%s: m", what));
+      check(get_value(RESULT_BASE, l) == m, $sformatf("%s: result", what));
+      check(get_value(RESULT_BASE + l, 8) == {8{8'h5A}}, $sformatf("%s: wrote past its output", what));
+    end else begin
+      check(engine == -1, $sformatf("%s: engine started", what));
+      check(wr_requests == writes_before, $sformatf("%s: result written", what));
+    end
+  endtask
+
+  // Slot words of the RSA layout, each value tagged with its position
+  task automatic rsa_slot_image(input logic [7:0] size, input big_t n, output logic [63:0] image[],
+                                output big_t values[13]);
+    int s;
+    int h;
+    int lengths[13];
+    int at;
+    s = field_len(size) / 8;
+    h = s / 2;
+    lengths = '{h, h, h, h, h, s, h, h, s, 1, 1, 1, 1};
+    image = new[7 * h + 2 * s + 4];
+    at = 0;
+    for (int v = 0; v < 13; v++) begin
+      values[v] = '0;
+      for (int w = 0; w < lengths[v]; w++) begin
+        logic [63:0] word;
+        word = {8'(v + 1), 8'hC0, 16'(w), 32'h0BAD_F00D ^ 32'(v * 977 + w)};
+        if (v == 5) word = n[64*w+:64];
+        values[v][64*w+:64] = word;
+        image[at++] = word;
+      end
+    end
+  endtask
+
+  task automatic bench_load_slot(input slot_t slot, input logic [7:0] size, input logic [63:0] owner,
+                                 input logic [63:0] image[]);
+    @(negedge clk);
+    bench_keys = 1'b1;
+    bench_rsv_valid = 1'b1;
+    bench_rsv_slot = slot;
+    bench_rsv_type = key_type_of(size_e'(size));
+    bench_rsv_owner = owner;
+    #0;
+    while (!key_store.rsv_ready) @(negedge clk);
+    check(key_store.rsv_ok, $sformatf("bench could not reserve slot %0d", slot));
+    @(negedge clk);
+    bench_rsv_valid = 1'b0;
+    for (int w = 0; w < image.size(); w++) begin
+      bench_ld_valid  = 1'b1;
+      bench_ld_slot   = slot;
+      bench_ld_word   = 9'(w);
+      bench_ld_data   = image[w];
+      bench_ld_commit = (w == image.size() - 1);
+      @(posedge clk);
+      while (!key_store.ld_ready) @(posedge clk);
+      @(negedge clk);
+    end
+    bench_ld_valid  = 1'b0;
+    bench_ld_commit = 1'b0;
+    while (!key_store.ld_done) @(posedge clk);
+    @(negedge clk);
+    bench_keys = 1'b0;
+    check(key.slot_valid[slot], $sformatf("bench load of slot %0d failed", slot));
+    ref_valid[slot] = 1'b1;
+    ref_owner[slot] = owner;
+    ref_size[slot]  = size;
+  endtask
+
+  task automatic case_rsa();
+    logic [7:0] sizes[3] = '{8'h04, 8'h05, 8'h06};
+    ctx_addr_t places[13] = '{
+        RSA_P_BASE, RSA_Q_BASE, RSA_DP_BASE, RSA_DQ_BASE, RSA_QINV_BASE, RSA_N_BASE, RSA_R2P_BASE,
+        RSA_R2Q_BASE, RSA_R2N_BASE, RSA_E_BASE, 10'd148, 10'd149, 10'd150
+    };
+    string names[13] = '{"p", "q", "d_p", "d_q", "q_inv", "N", "R^2 mod p", "R^2 mod q", "R^2 mod N", "e",
+                         "n' of p", "n' of q", "n' of N"};
+    int tag;
+    begin_case();
+    reset_all();
+    tag = 0;
+    for (int z = 0; z < 3; z++) begin
+      logic [7:0] size;
+      big_t n;
+      big_t m;
+      int l;
+      int s;
+      logic [63:0] image[];
+      big_t values[13];
+      desc_t d;
+      status_e st;
+      int engine;
+      size = sizes[z];
+      l = field_len(size);
+      s = l / 8;
+      n = modulus_of(size, 8'(17 * z + 5));
+      m = n - 1;
+      m[15:0] = 16'h0100;
+
+      // RSA_PUBLIC: N, e and m from the input, m < N, e odd and above one
+      add_public(n, 32'h10001, m, STS_SUCCESS, $sformatf("RSA_PUBLIC size %0d", z));
+      add_public(n, 32'h3, n - 1, STS_SUCCESS, $sformatf("RSA_PUBLIC size %0d m = N - 1", z));
+      add_public(n, 32'h3, '0, STS_SUCCESS, $sformatf("RSA_PUBLIC size %0d m = 0", z));
+      add_public(n, 32'h10001, n, STS_INVALID_INPUT, $sformatf("RSA_PUBLIC size %0d m = N", z));
+      add_public(n, 32'h10001, n + (big_t'(1) << 64), STS_INVALID_INPUT,
+                 $sformatf("RSA_PUBLIC size %0d m > N", z));
+      add_public(n, 32'h1, m, STS_INVALID_INPUT, $sformatf("RSA_PUBLIC size %0d e = 1", z));
+      add_public(n, 32'h10000, m, STS_INVALID_INPUT, $sformatf("RSA_PUBLIC size %0d e even", z));
+      add_public(n, 32'h0, m, STS_INVALID_INPUT, $sformatf("RSA_PUBLIC size %0d e = 0", z));
+
+      foreach (public_vectors[i]) begin
+        public_job(job_t'(tag % 16), size, public_vectors[i].n, public_vectors[i].e, public_vectors[i].m,
+                   public_vectors[i].want, public_vectors[i].what);
+        tag++;
+      end
+      public_vectors.delete();
+
+      // RSA_CRT_SIGN: the slot copied to the context map, m < N against the slot's N
+      rsa_slot_image(size, n, image, values);
+      bench_load_slot(slot_t'(z), size, 64'h8, image);
+      put_value(OPERAND_BASE, m, l);
+      fill_bytes(RESULT_BASE, l + 8, 8'h5A);
+      d = job_desc(OP_CRT, size, 1'b1, slot_t'(z), OPERAND_BASE, RESULT_BASE);
+      run_job(job_t'(tag++ % 16), 3, d, st, engine);
+      expect_status(st, STS_SUCCESS, $sformatf("RSA_CRT_SIGN size %0d", z));
+      for (int v = 0; v < 13; v++) begin
+        int words;
+        words = (v == 5 || v == 8) ? s : (v >= 9) ? 1 : s / 2;
+        expect_staged(engine, places[v], values[v], words, (v >= 9) ? 1 : words + 1,
+                      $sformatf("RSA_CRT_SIGN size %0d %s", z, names[v]));
+      end
+      expect_staged(engine, RSA_M_BASE, m, s, s + 1, $sformatf("RSA_CRT_SIGN size %0d m", z));
+      if (engine >= 0) begin
+        check(eng_snap[engine][145] == '0 && eng_snap[engine][151] == '0, "RSA_CRT_SIGN words beside e and n' not zero");
+        check(eng_snap[engine][RSA_ENT_BASE][63:48] == 16'hE17E && eng_snap[engine][RSA_ENT_BASE+1][63:48] == 16'hE17E,
+              "RSA_CRT_SIGN entropy words");
+      end
+      check(get_value(RESULT_BASE, l) == m, $sformatf("RSA_CRT_SIGN size %0d result", z));
+
+      put_value(OPERAND_BASE, n, l);
+      run_job(job_t'(tag++ % 16), 3, d, st, engine);
+      expect_status(st, STS_INVALID_INPUT, $sformatf("RSA_CRT_SIGN size %0d m = N", z));
+      check(engine == -1, "RSA_CRT_SIGN with m = N started an engine");
+      put_value(OPERAND_BASE, n - 1, l);
+      run_job(job_t'(tag++ % 16), 3, d, st, engine);
+      expect_status(st, STS_SUCCESS, $sformatf("RSA_CRT_SIGN size %0d m = N - 1", z));
+
+      // Key type and slot rules
+      d = job_desc(OP_CRT, size, 1'b1, slot_t'(z), OPERAND_BASE, RESULT_BASE);
+      run_job(job_t'(tag++ % 16), 4, d, st, engine);
+      expect_status(st, STS_KEY_ACCESS, $sformatf("RSA_CRT_SIGN size %0d by a function outside the mask", z));
+      d = job_desc(OP_CRT, size, 1'b0, '0, OPERAND_BASE, RESULT_BASE);
+      run_job(job_t'(tag++ % 16), 3, d, st, engine);
+      expect_status(st, STS_KEY_ACCESS, $sformatf("RSA_CRT_SIGN size %0d without a slot", z));
+      d = job_desc(OP_SIGN, 8'h00, 1'b1, slot_t'(z), OPERAND_BASE, RESULT_BASE);
+      run_job(job_t'(tag++ % 16), 3, d, st, engine);
+      expect_status(st, STS_KEY_ACCESS, $sformatf("ECDSA_SIGN on the RSA slot of size %0d", z));
+      d = job_desc(OP_LOAD, size, 1'b0, slot_t'(8 + z), OPERAND_BASE, '0);
+      run_job(job_t'(tag++ % 16), 0, d, st, engine);
+      expect_status(st, STS_NOT_SUPPORTED, $sformatf("RSA KEY_LOAD size %0d", z));
+    end
+    begin
+      desc_t d;
+      status_e st;
+      int engine;
+      d = job_desc(OP_KEYGEN, 8'h01, 1'b0, '0, OPERAND_BASE, RESULT_BASE);
+      run_job(1, 1, d, st, engine);
+      expect_status(st, STS_NOT_SUPPORTED, "pair missing from the program table");
+    end
+    end_case("dispatch_rsa");
+  endtask
+
   initial begin
     string group;
     string only;
@@ -811,6 +1466,10 @@
       if (only == "" || only == "flr_every_stage") case_flr_every_stage();
       if (only == "" || only == "tamper") case_tamper();
       if (only == "" || only == "unload_stop") case_unload_stop();
+      if (only == "" || only == "staging_maps") case_staging_maps();
+      if (only == "" || only == "range_edges") case_range_edges();
+      if (only == "" || only == "x25519") case_x25519();
+      if (only == "" || only == "rsa") case_rsa();
     end else begin
       if (only == "" || only == "key_load_races") case_key_load_races();
       if (only == "" || only == "zeroize_copy") case_zeroize_copy();

@@ -1,17 +1,20 @@
 // Engine stand-in for the dispatcher bench: context memory, staging port and a fixed-length program
 module tb_engine_model
   import msl_pkg::*;
+  import msl_dispatch_pkg::*;
 (
     input  logic             clk,
     input  logic             rst_n,
            msl_eng_if.engine eng,
     output logic             conflict,
-    output logic [NUM_CTX-1:0] zeroed  // cleared since the last staging write
+    output logic [NUM_CTX-1:0] zeroed,  // cleared since the last staging write
+    output logic [63:0]      snap[CTX_WORDS],  // context as it was started
+    output int               starts
 );
 
   localparam int unsigned ZEROIZE_CYCLES = 128;
   localparam int unsigned RUN_BASE = 200;
-  localparam int unsigned LONG_RUN = 200_000;  // length byte FF, standing in for an RSA job
+  localparam int unsigned LONG_RUN = 200_000;  // low bytes FF00, standing in for an RSA job
 
   logic [63:0] mem[NUM_CTX][CTX_WORDS];
   int zero_left[NUM_CTX];
@@ -20,25 +23,43 @@ module tb_engine_model
   ctx_addr_t rd_addr_1;
   logic last_ctx;
 
-  // Result: r is the staged key, s is e, so the bench can check both fields.
-  // The low byte of e selects a failing status for the status tests.
+  // Results, by opcode: ECDSA_SIGN returns the staged key as r and e as s,
+  // EC_KEYGEN the key and input field 0, ECDH and X25519 input field 0, and
+  // the RSA programs leave m in place as the result. The low byte of word 0
+  // selects a failing status for the status tests.
   task automatic finish(input logic c);
     logic entropy_ok;
     eng_status_e result;
+    opcode_e op;
+    size_e size;
+    int count;
+    ctx_addr_t base;
+    op = eng.ctx_op[c];
+    size = eng.ctx_size[c];
+    count = int'(entropy_words(op, size));
+    base = entropy_base(op);
     entropy_ok = 1'b1;
-    for (int k = 0; k < 6; k++) begin
-      if (mem[c][EC_ENT_BASE+k][63:48] != 16'hE17E) entropy_ok = 1'b0;
-      if (k > 0 && mem[c][EC_ENT_BASE+k] != mem[c][EC_ENT_BASE+k-1] + 64'd1) entropy_ok = 1'b0;
+    for (int k = 0; k < count; k++) begin
+      if (mem[c][base+k][63:48] != 16'hE17E) entropy_ok = 1'b0;
+      if (k > 0 && mem[c][base+k] != mem[c][base+k-1] + 64'd1) entropy_ok = 1'b0;
     end
-    case (mem[c][EC_IN_BASE][7:0])
+    if (!(op inside {OP_RSA_CRT_SIGN, OP_RSA_PUBLIC}) && mem[c][base+count] != '0) entropy_ok = 1'b0;
+    case (mem[c][0][7:0])
       8'hF1:   result = ENG_FAULT;
       8'hF2:   result = ENG_ZERO_RESULT;
+      8'hF3:   result = ENG_SIG_INVALID;
       8'hF4:   result = ENG_INVALID_INPUT;
       default: result = entropy_ok ? ENG_OK : ENG_FAULT;
     endcase
-    for (int k = 0; k < 4; k++) begin
-      mem[c][EC_OUT_BASE+k] = mem[c][EC_KEY_BASE+k];
-      mem[c][EC_OUT_BASE+EC_FIELD_STRIDE+k] = mem[c][EC_IN_BASE+k];
+    for (int k = 0; k < EC_FIELD_STRIDE; k++) begin
+      case (op)
+        OP_ECDSA_SIGN, OP_EC_KEYGEN: begin
+          mem[c][EC_OUT_BASE+k] = mem[c][EC_KEY_BASE+k];
+          mem[c][EC_OUT_BASE+EC_FIELD_STRIDE+k] = mem[c][EC_IN_BASE+k];
+        end
+        OP_ECDH, OP_X25519: mem[c][EC_OUT_BASE+k] = mem[c][EC_IN_BASE+k];
+        default: ;
+      endcase
     end
     eng.done <= 1'b1;
     eng.done_ctx <= c;
@@ -59,6 +80,7 @@ module tb_engine_model
       eng.st_rd_data <= '0;
       rd_valid_1 <= 1'b0;
       conflict <= 1'b0;
+      starts <= 0;
       last_ctx <= 1'b1;
       zeroed <= '0;
       for (int c = 0; c < NUM_CTX; c++) zero_left[c] = 0;
@@ -125,7 +147,9 @@ module tb_engine_model
             eng.start_ctx <= c;
             eng.busy <= 1'b1;
             eng.run_ctx <= c;
-            if (mem[c][EC_IN_BASE][15:8] == 8'hFF) eng.remaining <= REMAINING_BITS'(LONG_RUN);
+            snap <= mem[c];
+            starts <= starts + 1;
+            if (mem[c][EC_IN_BASE][15:0] == 16'hFF00) eng.remaining <= REMAINING_BITS'(LONG_RUN);
             else eng.remaining <= REMAINING_BITS'(RUN_BASE + 64 * int'(mem[c][EC_IN_BASE][15:8]));
             last_ctx <= c;
             break;
