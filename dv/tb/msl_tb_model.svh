@@ -26,6 +26,10 @@ class msl_tb_model;
     reset();
   endfunction
 
+  // Every opcode and size pair of the table runs a program. Tests of the
+  // features set it, and the rest follow the programs the specification lists.
+  bit all_programs;
+
   // sizes allowed per opcode
   static function bit size_valid(bit [7:0] opcode, bit [7:0] size);
     case (opcode)
@@ -37,13 +41,55 @@ class msl_tb_model;
     endcase
   endfunction
 
-  static function int in_len_p256(bit [7:0] opcode, bit key_in_slot);
-    if (opcode == 8'h01) return key_in_slot ? 32 : 64;
-    return 32;  // KEY_LOAD
+  function bit implemented(bit [7:0] opcode, bit [7:0] size);
+    if (all_programs) return 1;
+    return (opcode == 8'h01 || opcode == 8'h08) && size == 8'h00;
   endfunction
 
-  static function int out_len_p256(bit [7:0] opcode);
-    return (opcode == 8'h01) ? 64 : 0;
+  static function int field_bytes(bit [7:0] size);
+    case (size)
+      8'd0: return 32;
+      8'd1: return 48;
+      8'd2: return 66;
+      8'd3: return 32;
+      8'd4: return 256;
+      8'd5: return 384;
+      8'd6: return 512;
+      default: return 0;
+    endcase
+  endfunction
+
+  static function bit is_rsa(bit [7:0] size);
+    return size >= 8'd4 && size <= 8'd6;
+  endfunction
+
+  static function bit [3:0] key_type(bit [7:0] size);
+    return 4'(size + 1);
+  endfunction
+
+  static function int in_len(bit [7:0] opcode, bit [7:0] size, bit key_in_slot);
+    int field = field_bytes(size);
+    int key = key_in_slot ? 0 : field;
+    case (opcode)
+      8'h01:   return field + key;
+      8'h02:   return 5 * field;
+      8'h03:   return key;
+      8'h04:   return 2 * field + key;
+      8'h05:   return field + key;
+      8'h06:   return field;
+      8'h07:   return 2 * field + 4;
+      8'h08:   return is_rsa(size) ? 7 * field / 2 + 4 : field;
+      default: return 0;
+    endcase
+  endfunction
+
+  static function int out_len(bit [7:0] opcode, bit [7:0] size);
+    int field = field_bytes(size);
+    case (opcode)
+      8'h01, 8'h03: return 2 * field;
+      8'h04, 8'h05, 8'h06, 8'h07: return field;
+      default: return 0;
+    endcase
   endfunction
 
   // Decode outcome in the order of the specification. SUCCESS means the job
@@ -56,18 +102,21 @@ class msl_tb_model;
     if (!desc.key_in_slot && !is_load && desc.slot != 0) return 8'h04;
     if (is_load && desc.key_in_slot) return 8'h04;
     if (!size_valid(desc.opcode, desc.size)) return 8'h02;
-    if (!((desc.opcode == 8'h01 || is_load) && desc.size == 8'h00)) return 8'h0F;
+    if (!implemented(desc.opcode, desc.size)) return 8'h0F;
     if (is_load && func != 0) return 8'h06;
-    if (desc.in_len != 32'(in_len_p256(
-            desc.opcode, desc.key_in_slot
-        )) || desc.out_len != 32'(out_len_p256(
-            desc.opcode
+    if (desc.in_len != 32'(in_len(
+            desc.opcode, desc.size, desc.key_in_slot
+        )) || desc.out_len != 32'(out_len(
+            desc.opcode, desc.size
         )))
       return 8'h03;
     if (tamper && (is_load || desc.key_in_slot)) return 8'h0E;
     if (desc.key_in_slot) begin
       int s = int'(desc.slot);
-      if (slot_state[s] != SLOT_VALID || !slot_owner[s][func] || slot_type[s] != 4'd1) return 8'h05;
+      if (slot_state[s] != SLOT_VALID || !slot_owner[s][func] || slot_type[s] != key_type(
+              desc.size
+          ))
+        return 8'h05;
     end
     if (is_load && slot_state[int'(desc.slot)] != SLOT_EMPTY) return 8'h05;
     return 8'h00;
@@ -76,6 +125,27 @@ class msl_tb_model;
   // Outcome of a P-256 job that passed decode, given its staged private key
   static function bit [7:0] staging(bit [255:0] d, bit inline_key);
     if (inline_key && (d == 0 || d >= P256_N)) return 8'h07;
+    return 8'h00;
+  endfunction
+
+  // RANGE CHECKS
+  // A private key of a NIST curve, inline or loaded
+  static function bit [7:0] ec_scalar_status(int curve, num_t d);
+    num_t n = ec_order(curve);
+    return (d == 0 || d >= n) ? 8'h07 : 8'h00;
+  endfunction
+
+  static function bit ec_coordinate_ok(int curve, num_t x);
+    return x < ec_prime(curve);
+  endfunction
+
+  static function bit [7:0] ec_signature_status(int curve, num_t r, num_t s);
+    num_t n = ec_order(curve);
+    return (r == 0 || r >= n || s == 0 || s >= n) ? 8'h07 : 8'h00;
+  endfunction
+
+  static function bit [7:0] rsa_public_status(num_t modulus, bit [31:0] e, num_t m);
+    if (m >= modulus || !e[0] || e == 1) return 8'h07;
     return 8'h00;
   endfunction
 
@@ -90,6 +160,16 @@ class msl_tb_model;
       slot_state[s] = SLOT_VALID;
       slot_type[s]  = 4'd1;
       slot_key[s]   = key;
+    end else begin
+      zeroize(s);
+    end
+  endfunction
+
+  // A load at any size: the slot takes the key type of the size
+  function void load_done_size(int s, bit [7:0] size, bit ok);
+    if (ok) begin
+      slot_state[s] = SLOT_VALID;
+      slot_type[s]  = key_type(size);
     end else begin
       zeroize(s);
     end

@@ -2,7 +2,9 @@
 package msl_tb_pkg;
   import msl_pkg::*;
 
+  `include "msl_ossl_point.svh"
   `include "msl_tb_base.svh"
+  `include "msl_tb_ref.svh"
   `include "msl_tb_axi_mem.svh"
   `include "msl_tb_agents.svh"
   `include "msl_tb_job.svh"
