@@ -25,6 +25,19 @@ class msl_tb_tests extends msl_tb_env;
       "scaling": t_scaling();
       "flr_stages": t_flr_stages();
       "tamper_stages": t_tamper_stages();
+      "smoke": t_smoke();
+      "rsa_public": t_rsa_public();
+      "rsa_sign": t_rsa_sign();
+      "rsa_pq": t_rsa_pq();
+      "rsa_short": t_rsa_short();
+      "rsa_fault": t_rsa_fault();
+      "key_access": t_key_access();
+      "ec_verify": t_ec_verify();
+      "ecdh": t_ecdh();
+      "keygen": t_keygen();
+      "sign_curves": t_sign_curves();
+      "x25519": t_x25519();
+      "curves": t_curves();
       default: msl_tb_report::error($sformatf("unknown test '%s'", test_name));
     endcase
   endtask
@@ -196,4 +209,6 @@ class msl_tb_tests extends msl_tb_env;
   `include "msl_tb_tests_control.svh"
   `include "msl_tb_tests_keys.svh"
   `include "msl_tb_tests_stages.svh"
+  `include "msl_tb_tests_smoke.svh"
+  `include "msl_tb_tests_ops.svh"
 endclass
