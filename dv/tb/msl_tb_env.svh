@@ -115,10 +115,13 @@ class msl_tb_env;
     if (!value[0]) msl_tb_report::error("BLOCK_STATUS.READY did not rise");
   endtask
 
+  int ready_cycles;  // release of reset to READY, last start
+
   task start(int low_cycles = 8);
     int taken;
     reset_dut(low_cycles);
     wait_ready(taken);
+    ready_cycles = taken;
     if (taken > 1024 + 16)
       msl_tb_report::error($sformatf("READY rose %0d cycles after reset", taken));
     if (!consumer_running) begin

@@ -77,4 +77,9 @@ interface msl_tb_if (
   logic [              63:0] entropy_data;
 
   logic                      tamper;
+
+  // STAGING PROBE
+  // Context writes of every engine's staging port, filled in by the top
+  logic [              63:0] staged         [MAX_ENGINES][NUM_CTX] [CTX_WORDS];
+  int                        staged_writes  [MAX_ENGINES][NUM_CTX];
 endinterface

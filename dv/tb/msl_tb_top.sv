@@ -81,6 +81,22 @@ module msl_tb_top #(
       .tamper        (bus.tamper)
   );
 
+  // STAGING PROBE
+  // The smoke test compares what the dispatcher staged with the job's
+  // operands, so the engines' staging ports are read by hierarchical name.
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_stage_probe
+    always @(posedge clk) begin
+      if (bus.rst_n && dut.eng[e].st_wr_valid) begin
+        bus.staged_writes[e][dut.eng[e].st_wr_ctx]++;
+        for (int k = 0; k < msl_pkg::CTX_BANKS; k++) begin
+          automatic int word = int'(dut.eng[e].st_wr_addr) + k;
+          if (dut.eng[e].st_wr_mask[k] && word < msl_pkg::CTX_WORDS)
+            bus.staged[e][dut.eng[e].st_wr_ctx][word] = dut.eng[e].st_wr_data[k];
+        end
+      end
+    end
+  end
+
   initial begin
     msl_tb_tests env;
     env = new(bus);

@@ -22,20 +22,33 @@ if [ "${TOP_TB_HEADER:-1}" = 1 ]; then
   fi
 fi
 
-for list in rtl/msl_pke.f rtl/msl_pke_chk.f; do
-  if [ ! -f "$list" ]; then
-    echo "TEST top_build FAIL $list is missing"
+# The build is skipped when a shared one was made before (TOP_TB_BUILD=0), and
+# a failed build removes the binary, so no run takes a stale one.
+if [ "${TOP_TB_BUILD:-1}" = 1 ]; then
+  for list in rtl/msl_pke.f rtl/msl_pke_chk.f; do
+    if [ ! -f "$list" ]; then
+      rm -f "$out/obj/msl_tb_top"
+      echo "TEST top_build FAIL $list is missing"
+      exit 1
+    fi
+  done
+  if ! "$verilator" --binary --timing --assert -O2 -Wno-fatal -j "$jobs" --x-assign unique --x-initial unique \
+      -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -LDFLAGS -lcrypto -Irtl/pkg -Idv/common -Idv/tb --top-module msl_tb_top "${params[@]}" \
+      --Mdir "$out/obj" -o msl_tb_top \
+      -f rtl/msl_pke.f -f rtl/msl_pke_chk.f dv/common/msl_ossl_pkg.sv dv/common/msl_ossl_dpi.c dv/common/msl_ossl_point.c \
+      dv/tb/msl_tb_if.sv dv/tb/msl_tb_pkg.sv dv/tb/msl_tb_top.sv >"$out/build.log" 2>&1; then
+    rm -f "$out/obj/msl_tb_top"
+    tail -20 "$out/build.log"
+    echo "TEST top_build FAIL Verilator build, see $out/build.log"
     exit 1
   fi
-done
-if ! "$verilator" --binary --timing --assert -O2 -Wno-fatal -j "$jobs" --x-assign unique --x-initial unique \
-    -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -LDFLAGS -lcrypto -Irtl/pkg -Idv/common -Idv/tb --top-module msl_tb_top "${params[@]}" \
-    --Mdir "$out/obj" -o msl_tb_top \
-    -f rtl/msl_pke.f -f rtl/msl_pke_chk.f dv/common/msl_ossl_pkg.sv dv/common/msl_ossl_dpi.c \
-    dv/tb/msl_tb_if.sv dv/tb/msl_tb_pkg.sv dv/tb/msl_tb_top.sv >"$out/build.log" 2>&1; then
-  tail -20 "$out/build.log"
-  echo "TEST top_build FAIL Verilator build, see $out/build.log"
+fi
+if [ ! -x "$out/obj/msl_tb_top" ]; then
+  echo "TEST top_build FAIL no testbench binary, see $out/build.log"
   exit 1
+fi
+if [ "${TOP_TB_RUN:-1}" = 0 ]; then
+  exit 0
 fi
 
 run_one() {
@@ -65,7 +78,7 @@ for name in "${tests[@]}"; do
 done
 
 # every signature of a run is verified again outside the simulator
-for name in sign ctime random scaling flr_stages tamper_stages; do
+for name in sign ctime random scaling flr_stages tamper_stages rsa_sign rsa_pq rsa_short sign_curves; do
   if printf '%s\n' "${tests[@]}" | grep -qx "$name"; then
     python3 dv/scripts/check_signatures.py --name "top_${name}_python_verify" \
       "$out/top_${name}_signatures.txt"

@@ -1,4 +1,4 @@
-# Dispatcher, key store and top-level smoke benches
+# Dispatcher and key store benches, and the top-level smoke test
 DISPATCH_BUILD := $(BUILD)/dispatch
 DISPATCH_VFLAGS := --binary --timing --assert -O2 -Wno-fatal -j $(JOBS) --output-groups 0 --x-assign unique \
                    --x-initial unique --output-split 4000 \
@@ -11,7 +11,7 @@ DISPATCH_SOURCES := $(wildcard rtl/pkg/*.sv rtl/if/*.sv rtl/lib/*.sv rtl/host/ms
 TESTS += test-dispatch test-dispatch-one-engine test-keystore test-pke-smoke
 
 .PHONY: test-dispatch test-dispatch-one-engine test-keystore test-pke-smoke dispatch-bench \
-        dispatch-one-bench pke-smoke-bench
+        dispatch-one-bench
 
 $(DISPATCH_TB): $(DISPATCH_SOURCES) rtl/common.f rtl/host/dispatch.f rtl/host/dispatch_chk.f
 	$(VERILATOR) $(DISPATCH_VFLAGS) -Idv/unit/dispatch \
@@ -46,17 +46,7 @@ test-dispatch-one-engine: dispatch-one-bench
 test-keystore: dispatch-bench
 	@scripts/run_test.sh $@ $(DISPATCH_TB) +group=keystore +seed=$(SEED)
 
-PKE_SMOKE_TB := $(DISPATCH_BUILD)/obj_smoke/Vtb_pke_smoke
-
-$(PKE_SMOKE_TB): $(wildcard rtl/*/*.sv rtl/*.f rtl/*/*.f dv/unit/dispatch/smoke/*.sv dv/unit/dispatch/smoke/*.cpp)
-	$(VERILATOR) $(DISPATCH_VFLAGS) --top-module tb_pke_smoke \
-	  -Mdir $(DISPATCH_BUILD)/obj_smoke -o Vtb_pke_smoke rtl/lint/verilator.vlt \
-	  -f rtl/msl_pke.f -f rtl/msl_pke_chk.f dv/unit/dispatch/smoke/tb_pke_smoke.sv \
-	  dv/unit/dispatch/smoke/tb_pke_smoke.cpp -LDFLAGS -lcrypto
-
-pke-smoke-bench:
-	@mkdir -p $(DISPATCH_BUILD)
-	@$(MAKE) --no-print-directory $(PKE_SMOKE_TB) > $(DISPATCH_BUILD)/smoke_build.log 2>&1 || rm -f $(PKE_SMOKE_TB)
-
-test-pke-smoke: pke-smoke-bench
-	@scripts/run_test.sh $@ $(PKE_SMOKE_TB) +seed=$(SEED)
+# The smoke test runs on the top-level testbench build, so msl_pke is built once
+test-pke-smoke: top-bench
+	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) JOBS=$(JOBS) TOP_TB_BUILD=0 TOP_TB_HEADER=0 TOP_TB_PLUSARGS="" \
+	  scripts/run_test.sh $@ dv/tb/run_top.sh $(TOP_TB_DIR) $(TOP_TB_SEED) smoke
