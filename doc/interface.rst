@@ -267,6 +267,8 @@ PF registers
      - [0] ``VALID``, [1] ``LOADING``, [7:4] ``KEY_TYPE``, [31:16]
        ``GENERATION``
 
+``KEY_TYPE`` is the key's size code plus one, and zero for an empty slot.
+
 ``FUNCTION`` is accepted only while the queue is disabled and IDLE, otherwise
 it is ignored and ``CFG_IGNORED`` of the queue is set. ``WEIGHT`` and
 ``QUEUE_CAP`` take effect at once. A weight of 0 counts as 1. A cap of 0 stops
@@ -413,7 +415,7 @@ otherwise the job ends INVALID_LENGTH. The key field is present only when
    * - 0x06
      - RSA_CRT_SIGN
      - 4, 5, 6
-     - m (key from a slot only)
+     - m (key from a slot only, KEY_ACCESS without ``KEY_IN_SLOT``)
      - s
    * - 0x07
      - RSA_PUBLIC
@@ -441,13 +443,19 @@ them yet, so these pairs still complete ``NOT_SUPPORTED``.
 ECDSA sign
 ~~~~~~~~~~
 
-The job takes six entropy words w0..w5 in stream order. The nonce is
+With h data words per value (4, 6 and 9 at P-256, P-384 and P-521), the job
+takes h + 2 entropy words w0..w(h+1) in stream order. The nonce is
 
-  k = (w0 + w1*2^64 + w2*2^128 + w3*2^192 + w4*2^256) mod (n - 1) + 1
+  k = (w0 + w1*2^64 + ... + wh*2^(64h)) mod (n - 1) + 1
 
-and w5 blinds the scalar multiplications and inversions. The signature is the
+and w(h+1) blinds the scalar multiplications and inversions. At P-256 these
+are six words and k = (w0 + w1*2^64 + w2*2^128 + w3*2^192 + w4*2^256) mod
+(n - 1) + 1. The signature is the
 usual r = x(kG) mod n, s = k^-1 (e + r*d) mod n, and does not depend on w5.
-When r or s is zero the job ends ZERO_RESULT and nothing is written. A private
+When r or s is zero the job ends ZERO_RESULT and nothing is written. EC_KEYGEN,
+ECDH and X25519 take one entropy word, which blinds the scalar and does not
+change the result. ECDSA_VERIFY takes none and writes nothing: a valid
+signature completes SUCCESS and a rejected one SIGNATURE_INVALID. A private
 key d from a slot is used as stored. An inline d must satisfy 0 < d < n, else
 the job ends INVALID_INPUT.
 
@@ -486,7 +494,9 @@ A KEY_LOAD at an RSA size takes the input buffer as N (L bytes), e (4 bytes),
 then p, q, d_p, d_q and q_inv (L/2 bytes each), 7L/2 + 4 bytes in all. The
 load program computes R^2 mod p, q and N and the three values n' = -x^-1 mod
 2^64, and checks p*q = N and q_inv*q = 1 mod p by public compares. A key that
-fails a check ends INVALID_INPUT and the slot stays empty. The KEY_LOAD program
+fails a check ends INVALID_INPUT and the slot stays empty. No other value is
+checked, so a wrong d_p, d_q or e loads and shows only as a FAULT of the sign's
+verify-after-sign check. The KEY_LOAD program
 for RSA is not implemented yet. Its n' values need a 64-bit inverse, and no
 engine unit writes an integer product back to the context today.
 
@@ -585,7 +595,9 @@ Public inputs are checked while they are staged, and a failure ends the job
 INVALID_INPUT with no result: inline private keys 0 < d < n (and KEY_LOAD EC
 keys), ECDSA verify 0 < r < n and 0 < s < n, every NIST-curve input point
 coordinate below p, and RSA m < N. Point-on-curve checks are made by the
-engine program and end the job INVALID_INPUT too.
+engine program and end the job INVALID_INPUT too. X25519 scalars and
+u-coordinates are not checked: any 32 bytes are accepted, by X25519 and by a
+KEY_LOAD at size 3.
 
 Key slots and KEY_LOAD
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -658,7 +670,7 @@ Status codes
      - Meaning
    * - 0x00
      - SUCCESS
-     - Result written
+     - Result written (for ECDSA_VERIFY and KEY_LOAD, the operation succeeded)
    * - 0x01
      - INVALID_OPCODE
      - Unknown opcode
