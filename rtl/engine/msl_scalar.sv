@@ -2,7 +2,8 @@
 module msl_scalar
   import msl_pkg::*;
 #(
-    parameter int unsigned WORD_BITS = 64
+    parameter int unsigned WORD_BITS = 64,
+    parameter int unsigned MAX_WORDS = 2048 / WORD_BITS  // at least CTX_BANKS
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,7 +16,6 @@ module msl_scalar
     output logic idle
 );
 
-  localparam int unsigned MAX_WORDS = 2048 / WORD_BITS;
   localparam int unsigned REG_WORDS = MAX_WORDS + 1;  // k + r*m has one word more than k
   localparam int unsigned IDX_BITS = $clog2(REG_WORDS + 1);
   localparam int unsigned SLICE_BITS = $clog2(CTX_BANKS);
