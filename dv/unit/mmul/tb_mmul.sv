@@ -780,13 +780,14 @@ module tb_mmul;
 
   function automatic int nonzero_registers();
     int count = 0;
-    for (int row = 0; row < $size(dut.op_a_q); row++) begin
-      if (dut.op_a_q[row] != '0) count++;
-      if (dut.u_b_rows.u_ram.g_model.storage[row] != '0) count++;
-      if (dut.u_b_rows.valid_q[row]) count++;
+    for (int row = 0; row < $size(dut.u_store.op_a_q); row++) begin
+      if (dut.u_store.op_a_q[row] != '0) count++;
+      if (dut.u_store.u_b_rows.u_ram.g_model.storage[row] != '0) count++;
+      if (dut.u_store.u_b_rows.valid_q[row]) count++;
     end
-    if (dut.u_b_rows.u_ram.rd_data != '0) count++;
-    if ((dut.issue_a_q != '0) || (dut.issue_m_q != '0) || (dut.select_n_row_q != '0)) count++;
+    if (dut.u_store.u_b_rows.u_ram.rd_data != '0) count++;
+    if ((dut.u_issue.issue_a_q != '0) || (dut.u_issue.issue_m_q != '0) || (dut.u_issue.select_n_row_q != '0))
+      count++;
     for (int row = 0; row < $size(dut.cache_q); row++) if (dut.cache_q[row] != '0) count++;
     foreach (dut.slot_c[slot]) begin
       if (dut.slot_c[slot] != '0) count++;
@@ -920,7 +921,7 @@ module tb_mmul;
 
   // idle lane cycles are counted between beats of the measured stream, once the first quarter is in
   always @(posedge clk) begin
-    if (stream_open && dut.issue_valid) begin
+    if (stream_open && dut.issue_info.valid) begin
       if (beats_seen > 0) stream_idle += int'(cycle - last_beat_cycle - 1);
       else first_beat_cycle = cycle;
       last_beat_cycle = cycle;
@@ -979,12 +980,12 @@ module tb_mmul;
   bit     iteration_watch = 1'b0;
 
   always @(posedge clk) begin
-    if (iteration_watch && dut.issue_valid && dut.issue_info.first)
+    if (iteration_watch && dut.issue_info.valid && dut.issue_info.first)
       iteration_starts.push_back(cycle);
   end
 
   always @(posedge clk) begin
-    if (chain_watch && dut.issue_valid) begin
+    if (chain_watch && dut.issue_info.valid) begin
       if (dut.issue_info.first && dut.issue_info.iter == 0) chain_first.push_back(cycle);
       if (dut.issue_info.last && dut.issue_info.last_iter) chain_last.push_back(cycle);
     end

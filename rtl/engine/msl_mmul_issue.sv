@@ -1,0 +1,350 @@
+// Beat issue: slot pick, B and modulus row addresses, and the lane operands of each beat
+module msl_mmul_issue #(
+    parameter int unsigned WORD_BITS    = 64,
+    parameter int unsigned LANES        = 8,
+    parameter int unsigned SMALL_SLOTS  = 12,
+    parameter int unsigned LARGE_SLOTS  = 2,
+    parameter int unsigned SLOT_ID_BITS = 4,
+    parameter int unsigned ACC_ROW_BITS = 7,
+    parameter int unsigned BANK_BITS    = 3,
+    parameter int unsigned ROWS_SMALL   = 3,   // accumulator rows of a small slot
+    parameter int unsigned ROWS_LARGE   = 11,
+    parameter int unsigned CACHE_ROWS   = 8,
+    parameter int unsigned BEAT_BITS    = 1    // width of the top's beat record
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    input msl_mmul_pkg::slot_state_e                    slot_state  [SMALL_SLOTS+LARGE_SLOTS],
+    input msl_pkg::mul_cmd_t                            slot_cmd    [SMALL_SLOTS+LARGE_SLOTS],
+    input logic                      [             6:0] slot_beats  [SMALL_SLOTS+LARGE_SLOTS],
+    input logic                      [             3:0] slot_rows   [SMALL_SLOTS+LARGE_SLOTS],
+    input logic                      [             6:0] slot_iter   [SMALL_SLOTS+LARGE_SLOTS],
+    input logic                                         slot_mod    [SMALL_SLOTS+LARGE_SLOTS],
+    input logic                                         slot_a_done [SMALL_SLOTS+LARGE_SLOTS],
+    input logic                                         slot_b_done [SMALL_SLOTS+LARGE_SLOTS],
+    input logic                      [             3:0] slot_a_rows [SMALL_SLOTS+LARGE_SLOTS],
+    input logic                      [             3:0] slot_b_rows [SMALL_SLOTS+LARGE_SLOTS],
+    input logic                                         slot_b_guard[SMALL_SLOTS+LARGE_SLOTS],
+    input logic                                         slot_a_guard[SMALL_SLOTS+LARGE_SLOTS],
+    input logic                      [   WORD_BITS-1:0] slot_m      [SMALL_SLOTS+LARGE_SLOTS],
+    input logic                      [   WORD_BITS-1:0] slot_a      [SMALL_SLOTS+LARGE_SLOTS],
+    input logic                                         slot_pending[SMALL_SLOTS+LARGE_SLOTS],
+    input logic                      [   BANK_BITS-1:0] slot_bank   [SMALL_SLOTS+LARGE_SLOTS],
+    input logic                      [ACC_ROW_BITS-1:0] slot_row    [SMALL_SLOTS+LARGE_SLOTS],
+
+    // last operand rows written at the pick edge
+    input logic                    arrive_a,
+    input logic                    arrive_b,
+    input logic [SLOT_ID_BITS-1:0] arrive_slot,
+    input logic                    copy_write,
+    input logic                    copy_last,
+    input logic [SLOT_ID_BITS-1:0] copy_dst,
+    input logic                    copy_to_b,
+
+    // digits starting now, which make their slot a candidate
+    input logic                    quot_trigger,
+    input logic [SLOT_ID_BITS-1:0] quot_slot,
+    input logic                    prep_pick,
+    input logic [SLOT_ID_BITS-1:0] prep_slot,
+    input logic                    prep_modulus,
+
+    // digits leaving their multipliers at the select stage
+    input logic                    quot_digit,
+    input logic [SLOT_ID_BITS-1:0] quot_done_slot,
+    input logic [   WORD_BITS-1:0] quot_done_a_word,
+    input logic [   WORD_BITS-1:0] quotient,
+    input logic                    prep_first,
+    input logic [SLOT_ID_BITS-1:0] prep_done_slot,
+    input logic [   WORD_BITS-1:0] prep_done_a_word,
+    input logic [   WORD_BITS-1:0] prep_product,
+
+    // B store read, data in the next cycle
+    output logic                                         b_read_en,
+    output logic [      SLOT_ID_BITS-1:0]                b_read_slot,
+    output logic [                   3:0]                b_read_row,
+    input  logic [msl_pkg::CTX_BANKS-1:0][WORD_BITS-1:0] b_read_data,
+
+    input logic [msl_pkg::CTX_BANKS-1:0][WORD_BITS-1:0] cache_rows[CACHE_ROWS],
+
+    // slot bookkeeping of the pick
+    output logic                    pick_valid,
+    output logic [SLOT_ID_BITS-1:0] pick_slot,
+    output logic [             6:0] pick_beat,
+    output logic                    pick_last,
+    output logic                    pick_last_iter,
+    output logic [   BANK_BITS-1:0] frame_bank,
+    output logic [ACC_ROW_BITS-1:0] frame_row,
+
+    // lane operands of the beat at the select stage
+    output logic [WORD_BITS-1:0] issue_a,
+    output logic [WORD_BITS-1:0] issue_m,
+    output logic [BEAT_BITS-1:0] issue_info
+);
+
+  import msl_pkg::*;
+  import msl_mmul_pkg::*;
+
+  localparam int unsigned HALF = LANES / 2;
+  localparam int unsigned HALF_SHIFT = $clog2(HALF);
+  localparam int unsigned WINDOW = HALF + 2;
+  localparam int unsigned SLOTS = SMALL_SLOTS + LARGE_SLOTS;
+
+  typedef logic [WORD_BITS-1:0] word_t;
+  typedef logic [CTX_BANKS-1:0][WORD_BITS-1:0] row_t;
+  typedef logic [SLOT_ID_BITS-1:0] slot_t;
+  typedef logic [ACC_ROW_BITS-1:0] acc_row_t;
+  typedef logic [BANK_BITS-1:0] bank_t;
+
+  // the same record as the top's, which checks the width
+  typedef struct packed {
+    logic valid;
+    slot_t slot;
+    logic [6:0] beat;
+    logic first;
+    logic last;
+    logic last_iter;
+    logic quot_trigger;
+    logic quot_word;
+    logic [6:0] iter;
+    words_t words;
+    bank_t bank;
+    acc_row_t row;
+    acc_row_t row_next;
+    logic [BANK_BITS:0] guard_word;
+    word_t a_word;
+    logic b_guard;
+    logic a_guard;
+    logic [HALF-1:0][WORD_BITS-1:0] b_words;
+    logic [HALF-1:0][WORD_BITS-1:0] n_words;
+    logic mod_entry;
+  } beat_t;
+
+  typedef struct packed {
+    logic       valid;
+    slot_t      slot;
+    logic [6:0] beat;
+    logic [6:0] iter;
+    logic       last;
+    logic       last_iter;
+    bank_t      bank;
+    acc_row_t   row;
+  } stage_t;
+
+  function automatic acc_row_t acc_base(input slot_t slot);
+    return acc_row_t'(slot_base(int'(slot), SMALL_SLOTS, ROWS_SMALL, ROWS_LARGE));
+  endfunction
+
+  function automatic acc_row_t acc_span(input slot_t slot);
+    return acc_row_t'(slot_span(int'(slot), SMALL_SLOTS, ROWS_SMALL, ROWS_LARGE));
+  endfunction
+
+  // ===========================================================================
+  // PICK
+  // ===========================================================================
+  // A beat is chosen two cycles before the lanes (pick), its B row address goes to the RAM in
+  // the next cycle (address) and the row is selected into the lane registers after that
+  // (select). A slot becomes a candidate in the cycle its quotient digit or m0 pass starts, so
+  // the digit leaves its multiplier exactly when a beat picked at once reaches the select stage.
+  stage_t         address_q;
+  stage_t         select_q;
+  stage_t         pick_stage;
+  slot_t          rr_q;
+  logic           candidate     [SLOTS];
+  logic           pick_found;
+  slot_t          pick_choice;
+  logic           continue_beat;
+  acc_row_t       pick_rows;
+
+  // A row written at the pick edge is in the RAM before the address stage reads it.
+  logic     [1:0] rows_in       [SLOTS];
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      logic last_copy;
+      last_copy = copy_write && copy_last && (copy_dst == slot_t'(slot));
+      rows_in[slot][0] = slot_a_done[slot] || (last_copy && !copy_to_b)
+          || (arrive_a && (arrive_slot == slot_t'(slot)) && (slot_a_rows[slot] + 4'd1 == slot_rows[slot]));
+      rows_in[slot][1] = slot_b_done[slot] || (last_copy && copy_to_b)
+          || (arrive_b && (arrive_slot == slot_t'(slot)) && (slot_b_rows[slot] + 4'd1 == slot_rows[slot]));
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      logic due;
+      due = slot_pending[slot] || (quot_trigger && (quot_slot == slot_t'(slot)))
+          || (prep_pick && !prep_modulus && (prep_slot == slot_t'(slot)));
+      candidate[slot] = due && ((slot_state[slot] == SLOT_RUN)
+          || ((slot_state[slot] == SLOT_LOAD) && rows_in[slot][0] && rows_in[slot][1]));
+    end
+
+    // the product furthest along goes first, so slots free up sooner; ties go round robin
+    pick_found  = 1'b0;
+    pick_choice = '0;
+    for (int step = 1; step <= SLOTS; step++) begin
+      int index;
+      index = int'(rr_q) + step;
+      if (index >= SLOTS) index = index - SLOTS;
+      if (candidate[index] && (!pick_found || (slot_iter[index] > slot_iter[pick_choice]))) begin
+        pick_found  = 1'b1;
+        pick_choice = slot_t'(index);
+      end
+    end
+
+    // the beats of one iteration go out back to back
+    continue_beat = address_q.valid && !address_q.last;
+    pick_stage = '0;
+    if (continue_beat) begin
+      pick_stage.valid = 1'b1;
+      pick_stage.slot = address_q.slot;
+      pick_stage.beat = address_q.beat + 7'd1;
+      pick_stage.iter = address_q.iter;
+      pick_stage.last_iter = address_q.last_iter;
+      pick_rows = acc_span(address_q.slot);
+      pick_stage.row = address_q.row;
+      if (int'(address_q.bank) + HALF >= WINDOW) begin
+        pick_stage.bank = bank_t'(int'(address_q.bank) + HALF - WINDOW);
+        pick_stage.row  = address_q.row + acc_row_t'(1);
+        if (pick_stage.row >= pick_rows) pick_stage.row = '0;
+      end else begin
+        pick_stage.bank = bank_t'(int'(address_q.bank) + HALF);
+      end
+    end else begin
+      pick_stage.valid = pick_found;
+      pick_stage.slot = pick_choice;
+      pick_stage.beat = '0;
+      pick_stage.iter = slot_iter[pick_choice];
+      pick_stage.last_iter = (slot_iter[pick_choice] == slot_cmd[pick_choice].words - 7'd1);
+      pick_stage.bank = slot_bank[pick_choice];
+      pick_stage.row = slot_row[pick_choice];
+      pick_rows = acc_span(pick_choice);
+    end
+    pick_stage.last = (pick_stage.beat == slot_beats[pick_stage.slot] - 7'd1);
+
+    // window base of the following iteration
+    frame_bank = slot_bank[pick_stage.slot] + bank_t'(1);
+    frame_row = slot_row[pick_stage.slot];
+    if (frame_bank >= bank_t'(WINDOW)) begin
+      frame_bank = '0;
+      frame_row  = frame_row + acc_row_t'(1);
+      if (frame_row >= pick_rows) frame_row = '0;
+    end
+  end
+
+  assign pick_valid     = pick_stage.valid;
+  assign pick_slot      = pick_stage.slot;
+  assign pick_beat      = pick_stage.beat;
+  assign pick_last      = pick_stage.last;
+  assign pick_last_iter = pick_stage.last_iter;
+
+  // ===========================================================================
+  // ADDRESS
+  // ===========================================================================
+  logic [6:0] address_offset;
+  logic [5:0] address_cache_offset;
+  row_t       select_n_row_q;
+  logic [2:0] select_cache_offset_q;
+
+  always_comb begin
+    address_offset = address_q.beat << HALF_SHIFT;
+    address_cache_offset = address_offset[5:0] + {slot_mod[address_q.slot], 5'd0};
+    if (slot_cmd[address_q.slot].words > words_t'(32)) address_cache_offset = address_offset[5:0];
+  end
+
+  assign b_read_en   = address_q.valid;
+  assign b_read_slot = address_q.slot;
+  assign b_read_row  = address_offset[6:3];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      address_q             <= '0;
+      select_q              <= '0;
+      select_n_row_q        <= '0;
+      select_cache_offset_q <= '0;
+      rr_q                  <= '0;
+    end else begin
+      address_q <= pick_stage;
+      select_q  <= address_q;
+      if (address_q.valid) begin
+        select_n_row_q        <= cache_rows[address_cache_offset[5:3]];
+        select_cache_offset_q <= address_cache_offset[2:0];
+      end
+      if (!continue_beat && pick_found) rr_q <= pick_choice;
+    end
+  end
+
+  // ===========================================================================
+  // SELECT
+  // ===========================================================================
+  logic           issue_valid;
+  slot_t          issue_slot;
+  logic     [6:0] issue_beat;
+  word_t          issue_a_q;
+  word_t          issue_m_q;
+  logic           issue_bypass;
+  logic           issue_first_bypass;
+  beat_t          info;
+  logic     [6:0] issue_offset;
+  acc_row_t       issue_rows;
+
+  always_comb begin
+    issue_valid = select_q.valid;
+    issue_slot = select_q.slot;
+    issue_beat = select_q.beat;
+    issue_bypass = quot_digit && (quot_done_slot == issue_slot);
+    issue_first_bypass = prep_first && (prep_done_slot == issue_slot);
+    issue_a = (issue_beat != '0) ? issue_a_q
+            : issue_bypass ? quot_done_a_word
+            : issue_first_bypass ? prep_done_a_word
+            : slot_a[issue_slot];
+    issue_m = (issue_beat != '0) ? issue_m_q
+            : issue_bypass ? quotient
+            : issue_first_bypass ? prep_product
+            : slot_m[issue_slot];
+    issue_rows = acc_span(issue_slot);
+    issue_offset = issue_beat << HALF_SHIFT;
+
+    info = '0;
+    info.valid = issue_valid;
+    info.slot = issue_slot;
+    info.beat = issue_beat;
+    info.first = (issue_beat == '0);
+    info.last = select_q.last;
+    info.last_iter = select_q.last_iter;
+    info.quot_trigger = !select_q.last_iter
+        && (issue_beat == (((HALF == 1) && (slot_beats[issue_slot] > 7'd1)) ? 7'd1 : 7'd0));
+    info.quot_word = ((HALF == 1) && (slot_beats[issue_slot] > 7'd1)) ? 1'b0 : 1'b1;
+    info.iter = select_q.iter;
+    info.words = slot_cmd[issue_slot].words;
+    info.bank = select_q.bank;
+    info.row = acc_base(issue_slot) + select_q.row;
+    info.row_next = acc_base(issue_slot) +
+        ((select_q.row + acc_row_t'(1) >= issue_rows) ? '0 : select_q.row + acc_row_t'(1));
+    info.guard_word = (BANK_BITS + 1)'(slot_cmd[issue_slot].words - issue_offset + 7'd1);
+    info.a_word = issue_a;
+    info.b_guard = slot_b_guard[issue_slot];
+    info.a_guard = slot_a_guard[issue_slot];
+    info.mod_entry = slot_mod[issue_slot];
+    for (int unsigned lane = 0; lane < HALF; lane++) begin
+      logic in_value;
+      in_value = (issue_offset + 7'(lane)) < slot_cmd[issue_slot].words;
+      info.b_words[lane] = in_value ? b_read_data[issue_offset[2:0]+3'(lane)] : '0;
+      info.n_words[lane] = in_value ? select_n_row_q[select_cache_offset_q+3'(lane)] : '0;
+    end
+  end
+
+  assign issue_info = info;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      issue_a_q <= '0;
+      issue_m_q <= '0;
+    end else if (issue_valid) begin
+      issue_a_q <= issue_a;
+      issue_m_q <= issue_m;
+    end
+  end
+
+endmodule

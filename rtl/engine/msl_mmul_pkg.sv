@@ -1,0 +1,41 @@
+// Slot and preparation states and row placement shared by the multiplier's modules
+package msl_mmul_pkg;
+
+  typedef enum logic [2:0] {
+    SLOT_FREE   = 3'd0,
+    SLOT_LOAD   = 3'd1,
+    SLOT_RUN    = 3'd2,
+    SLOT_FINISH = 3'd3,
+    SLOT_DONE   = 3'd4,
+    SLOT_HOLD   = 3'd5
+  } slot_state_e;
+
+  // c = b_0 * n' first, then m_0 = a_0 * c, while the operand rows are still arriving
+  typedef enum logic [2:0] {
+    PREP_C_REQ  = 3'd0,
+    PREP_C_WAIT = 3'd1,
+    PREP_M_REQ  = 3'd2,
+    PREP_M_WAIT = 3'd3,
+    PREP_DONE   = 3'd4
+  } prep_state_e;
+
+  localparam logic [1:0] TARGET_A = 2'd0;
+  localparam logic [1:0] TARGET_B = 2'd1;
+  localparam logic [1:0] TARGET_N = 2'd2;
+  localparam logic [1:0] TARGET_NP = 2'd3;
+
+  // first row of a slot in a store where small slots come first
+  function automatic int unsigned slot_base(input int unsigned slot, input int unsigned small_slots,
+                                            input int unsigned small_span,
+                                            input int unsigned large_span);
+    if (slot < small_slots) return slot * small_span;
+    return small_slots * small_span + (slot - small_slots) * large_span;
+  endfunction
+
+  function automatic int unsigned slot_span(input int unsigned slot, input int unsigned small_slots,
+                                            input int unsigned small_span,
+                                            input int unsigned large_span);
+    return (slot < small_slots) ? small_span : large_span;
+  endfunction
+
+endpackage
