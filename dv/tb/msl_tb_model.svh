@@ -111,6 +111,7 @@ class msl_tb_model;
         )))
       return 8'h03;
     if (tamper && (is_load || desc.key_in_slot)) return 8'h0E;
+    if (desc.opcode == 8'h06 && !desc.key_in_slot) return 8'h05;
     if (desc.key_in_slot) begin
       int s = int'(desc.slot);
       if (slot_state[s] != SLOT_VALID || !slot_owner[s][func] || slot_type[s] != key_type(

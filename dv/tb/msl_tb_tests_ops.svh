@@ -382,6 +382,9 @@ task t_key_access();
   put_be(in_bytes, random_digest(CURVE_P384), 48);
   run_op(job, OPS_QUEUE, 8'h01, 8'd1, 2, in_bytes, 8'h05, none, "P-384 sign on a P-256 slot");
 
+  // RSA sign without KEY_IN_SLOT
+  run_op(job, OPS_QUEUE, 8'h06, 8'd4, -1, in_bytes, 8'h05, none, "RSA-2048 sign without a slot");
+
   // an RSA slot not owned by the function
   in_bytes.delete();
   put_be(in_bytes, random_below(key.n), 256);
@@ -585,10 +588,12 @@ task t_curves();
 endtask
 
 // ECDSA SIGN AT P-384 AND P-521
-// The specification gives the nonce rule for P-256 only. The check here
-// takes the same rule over the curve's own seed length and finds the run of
-// consumed entropy words that gives the signature, after the previous one.
+// A sign takes h + 2 entropy words (h data words per value) and its nonce
+// comes from the first h + 1, so with one job at a time the words of each
+// sign are known. A refused job may or may not take words, so after one the
+// next signature's words are searched for instead.
 int nonce_next;
+bit nonce_resync;
 
 task sign_curve_job(int curve, int slot, num_t d, num_t e, string what);
   msl_tb_job job;
@@ -616,8 +621,9 @@ task sign_curve_job(int curve, int slot, num_t d, num_t e, string what);
                               ));
   begin
     int words = ec_seed_words(curve);
+    int last = nonce_resync ? ent.consumed.size() - words : nonce_next;
     bit found = 0;
-    for (int i = nonce_next; i + words <= ent.consumed.size() && !found; i++) begin
+    for (int i = nonce_next; i <= last && i + words <= ent.consumed.size() && !found; i++) begin
       bit [63:0] seed[$];
       num_t k, r2, s2;
       for (int w = 0; w < words; w++) seed.push_back(ent.consumed[i+w]);
@@ -633,24 +639,26 @@ task sign_curve_job(int curve, int slot, num_t d, num_t e, string what);
                             i,
                             i + words - 1
                             ));
-        nonce_next = i + words;
+        nonce_next = i + words + 1;
       end
     end
     if (!found)
       msl_tb_report::error($sformatf(
-                           "%s sign %s: no run of %0d entropy words gives the signature",
+                           "%s sign %s: entropy words from %0d do not give the signature",
                            curve_name(
                                curve
                            ),
                            what,
-                           words
+                           nonce_next
                            ));
+    nonce_resync = 0;
   end
 endtask
 
 task t_sign_curves();
   ops_start();
-  nonce_next = 0;
+  nonce_next   = sb.entropy_base;
+  nonce_resync = 0;
   for (int curve = 1; curve < 3; curve++) begin
     num_t n = ec_order(curve);
     num_t slot_d = random_below(n);
@@ -668,6 +676,7 @@ task t_sign_curves();
       put_be(in_bytes, n, curve_bytes(curve));
       run_op(job, OPS_QUEUE, 8'h01, 8'(curve), -1, in_bytes, 8'h07, none, {
              curve_name(curve), " sign inline d = n"});
+      nonce_resync = 1;
     end
   end
   write_extra_signatures("sign_curves");
