@@ -40,7 +40,7 @@ task t_smoke();
   bit [31:0] value;
   start();
   $display("MEASURE pke_ready_after_reset_cycles %0d", ready_cycles);
-  smoke_verdict("pke_smoke_ready", ready_cycles <= 1024 + 16, $sformatf(
+  smoke_verdict("pke_smoke_ready", ready_cycles <= 1024, $sformatf(
                 "READY after %0d cycles", ready_cycles));
   host.setup_queue(0, 0, 4);
 
