@@ -130,7 +130,18 @@ def p521_constants():
 
 
 def x25519_constants():
-    return []
+    p = X25519_P
+    r = mont_r(P256_WORDS)
+    a24 = (X25519_A - 2) // 4
+    return [
+        ("C_X25519_P", p, "field prime 2^255 - 19"),
+        ("C_X25519_P_NINV", word_ninv(p), "-p^-1 mod 2^64"),
+        ("C_X25519_P_R", r % p, "R mod p, Montgomery one"),
+        ("C_X25519_P_R2", r * r % p, "R^2 mod p"),
+        ("C_X25519_A24", a24 * r % p, "(A - 2) / 4, Montgomery form"),
+        ("C_X25519_2A", 2 * X25519_A * r % p, "2A, Montgomery form"),
+        ("C_X25519_BLIND_M", 8 * X25519_L * X25519_LT, "8 l l', the blinding multiple"),
+    ]
 
 
 def probable_prime(value):
