@@ -23,6 +23,8 @@ UCODE_SOURCES += rtl/ucode/rsa2048_public.py
 UCODE_SOURCES += rtl/ucode/rsa3072_sign.py
 UCODE_SOURCES += rtl/ucode/rsa3072_public.py
 UCODE_SOURCES += rtl/ucode/rsa4096_public.py
+UCODE_SOURCES += rtl/ucode/x25519.py
+UCODE_SOURCES += rtl/ucode/x25519_key_load.py
 
 # Regenerate the shipped constant and microcode packages from their sources
 ucode:
