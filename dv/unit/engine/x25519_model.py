@@ -200,6 +200,13 @@ def build_cases(rng, count):
     return cases
 
 
+# The engine bench's short run in make test takes these, the sweep takes every case
+CI_CASES = ("rfc7748_0", "rfc7748_1", "noncanonical_2", "noncanonical_4", "bit255_set",
+            "low_order_0", "low_order_1_plus_p", "low_order_4", "twist_0_r0",
+            "twist_0_rffffffffffffffff", "twist_1_rffffffffffffffff", "k_min_r0",
+            "k_max_rffffffffffffffff")
+
+
 def run_case(code, prog, k_bytes, u_bytes, r, hook=None):
     """Stage as the dispatcher does and run; returns the engine and u' as an integer."""
     engine = Engine(code)
@@ -223,9 +230,10 @@ def main():
             out.write("# X25519 engine cases, written by dv/unit/engine/x25519_model.py "
                       "--write-cases\n")
             out.write("# name, k and u as the host writes them (little-endian bytes), "
-                      "blinding word r\n")
+                      "blinding word r, and the run that takes the case (ci or sweep)\n")
             for name, k, u, r in build_cases(rng, 0):
-                out.write(f"{name} {k.hex()} {u.hex()} {r:016x}\n")
+                run = "ci" if name in CI_CASES else "sweep"
+                out.write(f"{name} {k.hex()} {u.hex()} {r:016x} {run}\n")
         return 0
     code, programs = ucode_asm.assemble(SOURCES)
     prog = [p for p in programs if p["name"] == "X25519_X25519"][0]
@@ -268,7 +276,7 @@ def main():
     verdict("steps", "" if len(steps) == 1 else f"instruction counts differ: {sorted(steps)}")
 
     # A flipped bit in either point of the final pair must end FAULT with no result
-    label = prog["entry"] + prog["asm"].labels["ladder_check"]
+    label = prog.get("base", prog["entry"]) + prog["asm"].labels["ladder_check"]
     for register in ("x0", "z0", "x1", "z1"):
         addr = prog["asm"].regs[register]
 
