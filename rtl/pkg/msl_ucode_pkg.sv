@@ -110,7 +110,7 @@ package msl_ucode_pkg;
           op: opcode_e'(8'h05),
           size: size_e'(8'h03),
           entry: pc_t'(2523),
-          length: 150000
+          length: 115000
       },  // X25519_X25519
       '{
           op: opcode_e'(8'h08),

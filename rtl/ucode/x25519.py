@@ -13,7 +13,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 import gen_curve_pkg as curve  # noqa: E402
 
 PROGRAM = ("X25519", "X25519")
-LENGTH = 150000  # cycles from start to done, the work is padded to this
+LENGTH = 115000  # cycles from start to done, the work is padded to this
 FIRST_SLOT = 24
 
 EC_IN_BASE = 0
@@ -24,8 +24,7 @@ EC_OUT_BASE = 160
 W = 4  # data words of a field value
 BLIND_W = 8  # words of 8 l l', the blinded scalar has one more
 MOD_P = 0
-# k + r 8 l l' is below 2^572. The ladder runs one bit more, as the plan sizes it.
-LADDER_BITS = 573
+LADDER_BITS = 573  # one above the 572 bits that k + r 8 l l' can fill
 
 CONSTANT_LIST = (curve.p256_constants() + curve.p384_constants() + curve.p521_constants()
                  + curve.x25519_constants())
