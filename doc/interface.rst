@@ -451,6 +451,62 @@ When r or s is zero the job ends ZERO_RESULT and nothing is written. A private
 key d from a slot is used as stored. An inline d must satisfy 0 < d < n, else
 the job ends INVALID_INPUT.
 
+X25519
+~~~~~~
+
+X25519 computes u' = X25519(k, u) of RFC 7748, section 5. Both fields are
+32-byte little-endian strings as in the RFC. The dispatcher clears bit 255 of
+u and clamps k (bits 0 to 2 and 255 cleared, bit 254 set) as it stages them,
+so a slot holds k as it was loaded and the clamp is applied at every use. The
+program reduces u modulo p = 2^255 - 19 itself, so u of p and above (up to
+2^255 - 1) is accepted and gives the result of u mod p, as the RFC requires.
+
+The job takes one entropy word r. The scalar is blinded as
+
+  k' = k + r*8*l*l'
+
+where 8l is the order of the curve and 4l' that of its quadratic twist, so the
+multiple is zero in both groups and a u on the twist gets the same result as
+with k. k' is below 2^572. The Montgomery ladder runs over a fixed 573 bits of
+k', and at every bit the two points are exchanged by selects on that bit, never
+by a branch or an address. The result does not depend on r.
+
+After the ladder the program checks that the final pair (X0:Z0) = k'P and
+(X1:Z1) = (k' + 1)P still differ by P:
+
+  ((X0 - u*Z0)^2 X1^2 - 2((u*X0 + Z0)(X0 + u*Z0) + 2A*u*X0*Z0) X1*Z1
+  + (u*X0 - Z0)^2 Z1^2) * X0*Z0 = 0 mod p
+
+with A = 486662. A failure ends the job FAULT and no result is written. The
+factor X0*Z0 lets a zero result through the check, so it is reported as such.
+Then u' = X0 * Z0^(p-2) mod p is computed by Fermat inversion and written
+below p. An all-zero u' ends the job ZERO_RESULT with nothing written. This
+happens for every k when u mod p is the u of a point whose order divides 8,
+on the curve or on the twist (0, 1, p - 1 and the two points of order 8).
+
+Every X25519 job takes 115,000 engine cycles from start to done, whatever k,
+u and r are. The program's own work ends after 110,286 cycles and is padded
+to that length (both measured by ``make test-engine-x25519``).
+
+.. list-table:: X25519 context map (word addresses, each value followed by a zero guard word)
+   :header-rows: 1
+
+   * - Word
+     - Content
+   * - 0
+     - u with bit 255 cleared (EC_IN_BASE)
+   * - 128
+     - clamped k (EC_KEY_BASE)
+   * - 144
+     - r (EC_ENT_BASE)
+   * - 160
+     - u', written by the program (EC_OUT_BASE)
+
+The program uses words 192 and above as working registers. A KEY_LOAD at size
+3 takes k as its 32-byte input and stores it unchanged as four words, least
+significant first. Any 32-byte string is accepted, because the clamp makes
+every one a valid key.
+
 RSA CRT sign
 ~~~~~~~~~~~~
 
