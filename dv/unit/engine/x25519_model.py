@@ -197,6 +197,17 @@ def build_cases(rng, count):
                     ("k_alternating", int("55" * 32, 16)), ("k_sparse", 1 << 200)):
         for r in (0, MASK64):
             add(f"{name}_r{r:x}", k, 9, r)
+
+    # k' P = -P, so the ladder ends with R_1 at infinity, and k' P = P on the twist
+    k_minus_one = (1 << 254) + 8 * (((-1 - (1 << 254)) * pow(8, -1, curve.X25519_L))
+                                    % curve.X25519_L)
+    k_plus_one = (1 << 254) + 8 * (((1 - (1 << 254)) * pow(8, -1, curve.X25519_LT))
+                                   % curve.X25519_LT)
+    assert k_minus_one == clamp(k_minus_one) and k_plus_one == clamp(k_plus_one)
+    twist_prime_order = ladder_x(4, twist[1])
+    for r in (rng.getrandbits(64), MASK64):
+        add(f"k_minus_one_mod_l_r{r:x}", k_minus_one, curve.X25519_U, r)
+        add(f"k_one_mod_twist_r{r:x}", k_plus_one, twist_prime_order, r)
     return cases
 
 
@@ -204,7 +215,8 @@ def build_cases(rng, count):
 CI_CASES = ("rfc7748_0", "rfc7748_1", "noncanonical_2", "noncanonical_4", "bit255_set",
             "low_order_0", "low_order_1_plus_p", "low_order_4", "twist_0_r0",
             "twist_0_rffffffffffffffff", "twist_1_rffffffffffffffff", "k_min_r0",
-            "k_max_rffffffffffffffff")
+            "k_max_rffffffffffffffff", "k_minus_one_mod_l_rffffffffffffffff",
+            "k_one_mod_twist_rffffffffffffffff")
 
 
 def run_case(code, prog, k_bytes, u_bytes, r, hook=None):
