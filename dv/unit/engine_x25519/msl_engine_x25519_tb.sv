@@ -210,7 +210,7 @@ module msl_engine_x25519_tb;
     if (name.substr(0, 2) == "rfc") return "x25519_rfc7748";
     if (name.substr(0, 3) == "low_") return "x25519_low_order";
     if (name.substr(0, 4) == "twist") return "x25519_twist";
-    if (name.substr(0, 1) == "k_") return "x25519_clamp_edges";
+    if (name.substr(0, 1) == "k_") return "x25519_scalar_edges";
     return "x25519_noncanonical";
   endfunction
 
