@@ -468,8 +468,8 @@ The job takes one entropy word r. The scalar is blinded as
 where 8l is the order of the curve and 4l' that of its quadratic twist, so the
 multiple is zero in both groups and a u on the twist gets the same result as
 with k. k' is below 2^572. The Montgomery ladder runs over a fixed 573 bits of
-k', and at every bit the two points are exchanged by selects on that bit, never
-by a branch or an address. The result does not depend on r.
+k'. At every bit the doubled point and the sum are put in place by selects on
+that bit, never by a branch or an address. The result does not depend on r.
 
 After the ladder the program checks that the final pair (X0:Z0) = k'P and
 (X1:Z1) = (k' + 1)P still differ by P:
