@@ -719,6 +719,32 @@ module msl_rot_tb_top;
     sign("inline key after load tamper", 0, 0, key_inline, IN_ADDR, OUT_ADDR);
     verdict();
 
+    // third reset, a tamper pulse that begins and ends while the loader's
+    // KEY_LOAD of slot 1 waits for the dispatcher. The decode is held off by
+    // forcing its scrub flag low, and slot 1 must not load after the
+    // zeroization.
+    section("tamper_load_waiting");
+    reset_block("third reset");
+    for (int w = 0; w < LOAD_LIMIT && !(dut.u_fuse.slot == 5'd1 && dut.u_fuse.header_req); w++)
+      @(negedge clk);
+    if (dut.u_fuse.slot != 5'd1)
+      msl_tb_report::error("tamper load waiting: the loader never reached slot 1");
+    force dut.scrub_done = 1'b0;
+    for (int w = 0; w < LOAD_LIMIT && !dut.load_job.job_valid; w++) @(negedge clk);
+    if (!dut.load_job.job_valid)
+      msl_tb_report::error("tamper load waiting: KEY_LOAD of slot 1 never offered");
+    repeat (5) @(negedge clk);
+    tamper = 1'b1;
+    repeat (3) @(negedge clk);
+    tamper = 1'b0;
+    repeat (20) @(negedge clk);
+    release dut.scrub_done;
+    wait_ready("tamper load waiting");
+    check_slot("tamper load waiting", 0, 0, LOAD_DONE, 0);
+    check_slot("tamper load waiting", 1, 0, LOAD_REFUSED, 8'h0E);
+    check_slot("tamper load waiting", 2, 0, LOAD_REFUSED, 8'h0E);
+    verdict();
+
     // Every engine run here is a P-256 sign. Runs cut short by tamper end
     // ABORTED and are left out of the figure.
     section("sign_cycles");

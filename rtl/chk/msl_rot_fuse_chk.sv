@@ -29,8 +29,13 @@ module msl_rot_fuse_chk
   no_load_after_loading :
   assert property (@(posedge clk) disable iff (!rst_n) !loading |-> !job_valid && !fuse_req_valid);
 
+  // A job not taken when tamper rises is withdrawn
   load_job_held :
-  assert property (@(posedge clk) disable iff (!rst_n) job_valid && !job_ready |=> job_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid && !job_ready && !tamper |=> job_valid);
+
+  no_load_job_after_tamper :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(tamper) |-> !job_valid);
 
   loading_ends_once :
   assert property (@(posedge clk) disable iff (!rst_n) !loading |=> !loading);

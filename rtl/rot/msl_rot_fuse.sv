@@ -122,7 +122,17 @@ module msl_rot_fuse
           end
         end
 
-        L_JOB: if (job.job_ready) state <= L_END;
+        // A tamper pulse that passes while the job waits for the dispatcher
+        // must still refuse it, because the decode would see tamper low.
+        L_JOB: begin
+          if (job.job_valid && job.job_ready) begin
+            state <= L_END;
+          end else if (tamper_seen) begin
+            result[slot]      <= LOAD_REFUSED;
+            load_status[slot] <= STS_TAMPER;
+            state             <= L_NEXT;
+          end
+        end
 
         L_END: begin
           if (job.end_valid) begin
@@ -159,7 +169,7 @@ module msl_rot_fuse
     desc.owner_mask = 64'(1) << BUS_FUNC;
   end
 
-  assign job.job_valid = (state == L_JOB);
+  assign job.job_valid = (state == L_JOB) && !tamper_seen;
   assign job.job_tag   = LOADER_TAG;
   assign job.job_queue = '0;
   assign job.job_func  = LOADER_FUNC;
