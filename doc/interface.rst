@@ -799,12 +799,22 @@ written with no result), every engine aborts, and every context and key slot
 is zeroized. While ``tamper`` is high, KEY_LOAD and jobs with ``KEY_IN_SLOT``
 end TAMPER at decode. Inline-key jobs run as usual.
 
-A job is in flight from the fetch decision until its completion is taken for
-writing. A job whose descriptor is still being read when ``tamper`` rises ends
-TAMPER without being decoded. A job that has ended but whose completion is not
-yet being written has its status changed to TAMPER, and any result bytes it
-wrote must be treated as invalid. A completion whose write has started keeps
-its status.
+A job is in flight from the fetch decision until its completion is on the
+AXI write channels. The rule is stated at the ports. Let c be the cycle in
+which ``tamper`` is first sampled high after being low. For a job whose fetch
+decision came in cycle c or earlier:
+
+- A completion whose AW request (``awvalid``) is first valid in cycle c or
+  later says TAMPER.
+- A completion whose W beat was valid in a cycle before c keeps its status.
+- Between these two points either status may be written.
+
+This holds wherever the job is when ``tamper`` rises, including a job whose
+end is already on its way to the queue manager and a KEY_LOAD whose slot has
+just turned VALID. Such a KEY_LOAD ends TAMPER and its slot is zeroized with
+the others. A job whose descriptor is still being read ends TAMPER without
+being decoded, and a DESC_ERROR completion keeps its status. Result bytes
+written by a job that ends TAMPER must be treated as invalid.
 
 Requests that meet
 ------------------
@@ -838,8 +848,9 @@ Requests that meet
      - A completion whose write was issued is finished and its response
        awaited, but raises no interrupt
    * - Tamper and any job
-     - Job ends TAMPER, except jobs dropped by an FLR and jobs whose
-       completion write has started
+     - Job ends TAMPER, except jobs dropped by an FLR, DESC_ERROR
+       completions and completions whose W beat was valid before the
+       tamper (see Tamper)
    * - Completion write error and younger jobs of the queue
      - They retire without completions and are counted in ``DROPPED``
 

@@ -323,6 +323,7 @@ module msl_qm
       .cq_tail         (cq_tail),
       .phase           (phase),
       .cpl_error       (cpl_error),
+      .tamper_rise     (tamper_rise),
       .drop_valid      (drop_valid),
       .drop_func       (fnrst.func),
       .drop_all        (fnrst.all),

@@ -27,6 +27,9 @@ module msl_qm_cpl
     input logic      [NUM_QUEUES-1:0] phase,
     input logic      [NUM_QUEUES-1:0] cpl_error,
 
+    // TAMPER
+    input logic tamper_rise,
+
     // FUNCTION RESET
     input logic  drop_valid,
     input func_t drop_func,
@@ -86,7 +89,16 @@ module msl_qm_cpl
   logic                                    queue_dead;
   logic                                    dropped_now;
   logic                                    abandon;
+  status_e                                 status_out;
   logic         [$clog2(MAX_WRITES+1)-1:0] unused_count;
+
+  // TAMPER UNTIL THE STATUS WORD IS TAKEN
+  // The DMA takes the status word only after the completion's AW request is
+  // valid, so a tamper that rises before that request always shows here.
+  function automatic status_e tamper_status(input status_e current);
+    if (tamper_rise && (current != STS_DESC_ERROR)) return STS_TAMPER;
+    return current;
+  endfunction
 
   // OUTSTANDING WRITES
   msl_fifo #(
@@ -172,8 +184,10 @@ module msl_qm_cpl
       queue  <= entry_queue[entry];
       func   <= entry_func[entry];
       slot   <= entry_slot[entry];
-      status <= entry_status[entry];
+      status <= tamper_status(entry_status[entry]);
       tag    <= entry_tag[entry];
+    end else if (state != W_IDLE) begin
+      status <= tamper_status(status);
     end
     if (reserve_valid) begin
       tail       <= cq_tail[queue];
@@ -201,7 +215,8 @@ module msl_qm_cpl
   assign cpl_wr.req_id = AXI_ID_QM;
   assign cpl_wr.req_raw = 1'b1;
   assign cpl_wr.data_valid = (state == W_WORD_LOW) || (state == W_WORD_HIGH);
+  assign status_out = tamper_status(status);
   assign cpl_wr.data = (state == W_WORD_LOW) ?
-      {status, 2'b0, queue, 4'b0, head_after, tag} : {7'b0, tail_phase, 56'b0};
+      {status_out, 2'b0, queue, 4'b0, head_after, tag} : {7'b0, tail_phase, 56'b0};
 
 endmodule

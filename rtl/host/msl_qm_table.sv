@@ -81,6 +81,7 @@ module msl_qm_table
   logic         [NUM_JOBS-1:0] ready_vec;
   logic         [NUM_JOBS-1:0] live;
   job_t                        ready_pointer;
+  logic         [NUM_JOBS-1:0] run_tamper;
 
   function automatic job_t lowest_job(input logic [NUM_JOBS-1:0] vector);
     job_t index;
@@ -210,6 +211,16 @@ module msl_qm_table
       end
     end
 
+    // An end that left the dispatcher just before tamper rose can still
+    // arrive with its own status, so a running job is marked here as well.
+    always_ff @(posedge clk) begin
+      if (!rst_n || hit_alloc) begin
+        run_tamper[e] <= 1'b0;
+      end else if (tamper_rise && (state[e] == ST_RUN)) begin
+        run_tamper[e] <= 1'b1;
+      end
+    end
+
     // A completion not yet taken for writing when tamper rises says TAMPER
     always_ff @(posedge clk) begin
       if (fetch_end_valid && fetch_end_entry == job_t'(e)) begin
@@ -217,7 +228,7 @@ module msl_qm_table
         entry_status[e] <= (entry_tamper[e] && !fetch_end_error) ? STS_TAMPER : STS_DESC_ERROR;
       end else if (state[e] == ST_DISPATCH && entry_tamper[e]) begin
         entry_status[e] <= STS_TAMPER;
-      end else if (tamper_rise && end_valid && end_entry == job_t'(e)) begin
+      end else if ((tamper_rise || run_tamper[e]) && end_valid && end_entry == job_t'(e)) begin
         entry_status[e] <= STS_TAMPER;
       end else if (end_valid && end_entry == job_t'(e)) begin
         entry_status[e] <= end_status;

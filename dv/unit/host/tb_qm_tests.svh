@@ -362,7 +362,7 @@ endtask
 
 // TAMPER WITH A COMPLETION WAITING TO BE WRITTEN
 // The writer holds one completion at its request, the other job has ended
-// and waits. Tamper changes only the waiting one to TAMPER.
+// and waits. Neither status word has been taken, so both say TAMPER.
 task automatic test_tamper_before_write();
   int taken_queue;
   int other_queue;
@@ -380,12 +380,38 @@ task automatic test_tamper_before_write();
   @(negedge clk);
   tamper = 1'b1;
   foreach (pending_cpl[other_queue][i]) pending_cpl[other_queue][i].status = STS_TAMPER;
+  foreach (pending_cpl[taken_queue][i]) pending_cpl[taken_queue][i].status = STS_TAMPER;
   wait_cycles(5);
   write_ready_pct = 70;
   drain("completions around tamper");
   check(written[1] == 1 && written[2] == 1, "completions around tamper");
   tamper = 1'b0;
   verdict("qm_tamper_before_write");
+endtask
+
+// TAMPER PULSE WHILE JOBS RUN
+// The ends come after tamper has fallen and carry the dispatcher's own
+// status. The jobs were in flight at the rise, so both say TAMPER.
+task automatic test_tamper_running();
+  int start_cycle;
+  reset_dut();
+  hold_ends = 1'b1;
+  setup_queue(1, 1, 4, 1, 4);
+  submit(1, 2);
+  start_cycle = cycle;
+  while (running.size() < 2 && cycle - start_cycle < 2000) @(negedge clk);
+  check(running.size() == 2, "jobs not running before the tamper pulse");
+  @(negedge clk);
+  tamper = 1'b1;
+  @(negedge clk);
+  tamper = 1'b0;
+  foreach (pending_cpl[1][i]) pending_cpl[1][i].status = STS_TAMPER;
+  wait_cycles(5);
+  hold_ends = 1'b0;
+  release_ends();
+  drain("ends after a tamper pulse");
+  check(written[1] == 2, $sformatf("%0d of 2 completions after a tamper pulse", written[1]));
+  verdict("qm_tamper_running");
 endtask
 
 // PF FLR DROPS EVERY FUNCTION
@@ -538,6 +564,7 @@ task automatic run_tests();
   test_flr_cpl_in_flight();
   test_tamper_in_fetch();
   test_tamper_before_write();
+  test_tamper_running();
   test_func_disable();
   test_backpressure();
 endtask
