@@ -12,7 +12,9 @@ module msl_dma_wr_chk
     input logic                                        aw_load,
     input logic                                        record_in_ready,
     input logic         [$clog2(AXI_MAX_WRITES+1)-1:0] record_count,
-    input logic         [$clog2(AXI_MAX_WRITES+1)-1:0] outstanding
+    input logic         [$clog2(AXI_MAX_WRITES+1)-1:0] outstanding,
+    input logic         [               NUM_PORTS-1:0] req_ready,
+    input logic         [               NUM_PORTS-1:0] discard
 );
 
   // A record leaves before its beats go out, so before its B can arrive
@@ -28,6 +30,11 @@ module msl_dma_wr_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         req_valid[port] |-> req_bytes[port] != '0 && req_bytes[port] <= field_bytes_t'(MAX_FIELD_BYTES));
   end
+
+  // Every accepted completion write gets its response
+  completion_write_not_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid[PORT_QM] && req_ready[PORT_QM] |-> !discard[PORT_QM]);
 
   records_fit :
   assert property (@(posedge clk) disable iff (!rst_n) aw_load |-> record_in_ready);

@@ -69,6 +69,7 @@ module msl_dma_wr
 
   // ARBITRATION
   logic [NUM_PORTS-1:0] discard;
+  logic                 qm_valid;
   logic [NUM_PORTS-1:0] grant;
   logic                 last_grant;
   logic                 split_ready;
@@ -80,8 +81,12 @@ module msl_dma_wr
     for (int port = 0; port < NUM_PORTS; port++) begin
       discard[port] = func_hit(kill_valid, kill_all, kill_func, req_func[port]);
     end
+    // A completion write of a reset function is held rather than dropped,
+    // because its client waits for a response to every request it gets
+    // accepted. The queue manager withdraws it on an FLR.
+    qm_valid = req_valid[PORT_QM] && !discard[PORT_QM];
     grant = '0;
-    if (req_valid[PORT_QM] && (!req_valid[PORT_DISPATCH] || (last_grant == PORT_DISPATCH))) begin
+    if (qm_valid && (!req_valid[PORT_DISPATCH] || (last_grant == PORT_DISPATCH))) begin
       grant[PORT_QM] = 1'b1;
     end else if (req_valid[PORT_DISPATCH]) begin
       grant[PORT_DISPATCH] = 1'b1;
@@ -105,6 +110,7 @@ module msl_dma_wr
   split_tag_t accept_tag;
   logic       split_busy;
   split_tag_t split_tag;
+  logic       split_kill;
   logic       split_drop;
   logic       burst_valid;
   logic       burst_ready;
@@ -124,8 +130,10 @@ module msl_dma_wr
           id: req_id[accept_port]
       };
 
-  // Bursts of a reset function that were not yet issued are dropped
-  assign split_drop = func_hit(kill_valid, kill_all, kill_func, split_tag.func);
+  // Bursts of a reset function that were not yet issued are dropped, except a
+  // completion write, which goes out with zero strobes and is answered
+  assign split_kill = func_hit(kill_valid, kill_all, kill_func, split_tag.func);
+  assign split_drop = split_kill && (split_tag.port != PORT_QM);
 
   msl_dma_split #(
       .META_BITS($bits(split_tag_t))
@@ -265,6 +273,6 @@ module msl_dma_wr
       .kill_pending(resp_kill_pending)
   );
 
-  assign kill_pending = resp_kill_pending || (split_busy && split_drop);
+  assign kill_pending = resp_kill_pending || (split_busy && split_kill);
 
 endmodule

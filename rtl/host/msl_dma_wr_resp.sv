@@ -66,7 +66,11 @@ module msl_dma_wr_resp
   assign m_axi_bready = rst_n && (!b_valid || b_take);
   assign head = entries[b_id][rd_ptr[b_id]];
   assign head_err = b_err || (!head.first && error_seen[b_id]);
-  assign answer = head.last && !func_hit(kill_valid, kill_all, kill_func, head.func);
+  // The queue manager counts on one response per completion write, a reset
+  // function's too, so only the dispatcher's responses are dropped here.
+  assign answer = head.last && ((head.port == PORT_QM) || !func_hit(
+      kill_valid, kill_all, kill_func, head.func
+  ));
   // The last B of a request waits for its response register even when the function is being
   // reset, which keeps the reset inputs off the bready path
   assign b_take = b_valid && (!head.last || !rsp_valid[head.port]);
@@ -152,9 +156,9 @@ module msl_dma_wr_resp
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (b_take && answer && (head.port == 1'(port))) begin
           rsp_valid[port] <= 1'b1;
-        end else if (rsp_ready[port] || func_hit(
+        end else if (rsp_ready[port] || ((1'(port) != PORT_QM) && func_hit(
                 kill_valid, kill_all, kill_func, rsp_func[port]
-            )) begin
+            ))) begin
           rsp_valid[port] <= 1'b0;
         end
       end

@@ -89,6 +89,7 @@ module msl_qm_cpl
   logic                                    queue_dead;
   logic                                    dropped_now;
   logic                                    abandon;
+  logic                                    in_flr;
   status_e                                 status_out;
   logic         [$clog2(MAX_WRITES+1)-1:0] unused_count;
 
@@ -131,9 +132,13 @@ module msl_qm_cpl
   // A completion not yet offered to the DMA is abandoned when its function is reset. Once its
   // slot is reserved only an FLR may abandon it, because the FLR also clears the CQ tail and a
   // function disable does not, which would leave a hole in the ring.
+  // The DMA holds a completion write of a function under reset, so one
+  // waiting at its request during an FLR of that function is withdrawn too.
   assign dropped_now = entry_dropped[entry] || (drop_valid && (drop_all || drop_func == func));
+  assign in_flr = reset_flr && (drop_all || drop_func == func);
   assign abandon = ((state == W_QUEUE) && entry_dropped[entry]) ||
-      (((state == W_ADDR_LOW) || (state == W_ADDR_HIGH)) && dropped_now && reset_flr);
+      (((state == W_ADDR_LOW) || (state == W_ADDR_HIGH)) && dropped_now && reset_flr) ||
+      ((state == W_REQUEST) && in_flr);
 
   // A dropped job's response and an abandoned completion share one port
   assign queue_dead = abandon && !cpl_wr.rsp_valid;
@@ -170,7 +175,10 @@ module msl_qm_cpl
           if (queue_dead) state <= W_IDLE;
           else if (!abandon) state <= W_REQUEST;
         end
-        W_REQUEST:   if (cpl_wr.req_ready) state <= W_WORD_LOW;
+        W_REQUEST: begin
+          if (cpl_wr.req_ready) state <= W_WORD_LOW;
+          else if (queue_dead) state <= W_IDLE;
+        end
         W_WORD_LOW:  if (cpl_wr.data_ready) state <= W_WORD_HIGH;
         W_WORD_HIGH: if (cpl_wr.data_ready) state <= W_IDLE;
         default:     state <= W_IDLE;
@@ -205,7 +213,7 @@ module msl_qm_cpl
       cpl_wr.req_valid <= 1'b0;
     end else if (state == W_ADDR_HIGH && !abandon) begin
       cpl_wr.req_valid <= 1'b1;
-    end else if (cpl_wr.req_ready) begin
+    end else if (cpl_wr.req_ready || (state == W_REQUEST && queue_dead)) begin
       cpl_wr.req_valid <= 1'b0;
     end
   end

@@ -617,6 +617,10 @@ package dma_tb_pkg;
     int data_pct = 75;
     int requests_done;
     int errors_seen;
+    // The queue manager's port: a reset function's requests are answered too,
+    // and its words are sent whatever happens
+    bit answers_voided;
+    int voided_answers;
 
     function new(string name, virtual msl_dma_wr_if vif, mem_model mem, rng_t rng, report_t rep);
       this.name = name;
@@ -692,9 +696,13 @@ package dma_tb_pkg;
 
       if (vif.rsp_valid && vif.rsp_ready) begin
         int id = int'(vif.rsp_id);
-        while (open[id].size() > 0 && open[id][0].voided) void'(open[id].pop_front());
+        if (!answers_voided)
+          while (open[id].size() > 0 && open[id][0].voided) void'(open[id].pop_front());
         if (open[id].size() == 0) begin
           rep.fail($sformatf("%s: response on ID %0d with no live request", name, id));
+        end else if (open[id][0].voided) begin
+          void'(open[id].pop_front());
+          voided_answers++;
         end else begin
           request_t r = open[id].pop_front();
           if (vif.rsp_err !== r.expect_err) begin
@@ -721,7 +729,7 @@ package dma_tb_pkg;
         for (int index = pending.size() - 1; index >= 0; index--) begin
           if (kill_all || pending[index].func == kill_func) pending.delete(index);
         end
-        for (int index = sending.size() - 1; index >= 0; index--) begin
+        for (int index = sending.size() - 1; index >= 0 && !answers_voided; index--) begin
           if (kill_all || sending[index].func == kill_func) begin
             if (index == 0) word_shown = 0;
             sending.delete(index);
@@ -731,6 +739,8 @@ package dma_tb_pkg;
 
       if (vif.req_valid && vif.req_ready) begin
         presenting = 0;
+        if (answers_voided && kill_active && (kill_all || cur.func == kill_func))
+          rep.fail($sformatf("%s: request at %h of a reset function accepted", name, cur.addr));
         if (!(kill_active && (kill_all || cur.func == kill_func))) begin
           burst_t bursts[$];
           make_words(cur);
@@ -751,7 +761,7 @@ package dma_tb_pkg;
     function bit idle();
       if (presenting || pending.size() > 0 || sending.size() > 0) return 0;
       for (int id = 0; id < NUM_IDS; id++) begin
-        foreach (open[id][index]) if (!open[id][index].voided) return 0;
+        foreach (open[id][index]) if (answers_voided || !open[id][index].voided) return 0;
       end
       return 1;
     endfunction

@@ -326,6 +326,37 @@ module tb_dma;
     drain(200000);
     $display("write beats sent with zero strobes: %0d", mem.zeroed_beats);
     if (mem.zeroed_beats == 0) rep.fail("no write beat was sent with zero strobes");
+    $display("completion writes of a reset function answered: %0d", cpl.voided_answers);
+    if (cpl.voided_answers == 0) rep.fail("no completion write of a reset function was in flight");
+  endtask
+
+  // Completion writes of a function reset while some await their B and one
+  // waits at its request. Every accepted request gets exactly one response,
+  // and none is accepted while its function is being reset.
+  task automatic case_flr_cpl();
+    int caught = 0;
+    mem.w_ready_pct = 30;
+    for (int target = 10; target < 17; target++) begin
+      int waited = 0;
+      for (int n = 0; n < 12; n++) cpl.pending.push_back(make_raw(CPL_BYTES, (n % 3 == 2) ? 20 : target));
+      run(rng.range(5, 30));
+      while (!(mem.writes_open_user[target] > 0 && cpl.presenting && cpl.cur.func == target) &&
+             waited < 3000) begin
+        tick();
+        waited++;
+      end
+      if (waited < 3000) caught++;
+      fn_func  = target;
+      fn_all   = 0;
+      fn_valid = 1;
+      fn_acked = 0;
+      while (!fn_acked && mem.cycle < 400000) tick();
+      drain(20000);
+    end
+    $display("resets with a request waiting and a write open: %0d of 7, answered writes of reset functions: %0d",
+             caught, cpl.voided_answers);
+    if (cpl.voided_answers == 0) rep.fail("no completion write of a reset function was in flight");
+    if (caught == 0) rep.fail("no reset met a waiting completion request");
   endtask
 
   task automatic case_flr_all();
@@ -396,6 +427,7 @@ module tb_dma;
     desc = new("desc_rd", desc_rd, mem, rng, rep);
     stage = new("stage_rd", stage_rd, mem, rng, rep);
     cpl = new("cpl_wr", cpl_wr, mem, rng, rep);
+    cpl.answers_voided = 1;
     unload = new("unload_wr", unload_wr, mem, rng, rep);
     forbidden = '0;
     next_free = 64'h0000_0001_FFFF_0000;
@@ -420,6 +452,7 @@ module tb_dma;
       "void":         case_void();
       "flr":          case_flr();
       "flr_all":      case_flr_all();
+      "flr_cpl":      case_flr_cpl();
       "outstanding":  case_outstanding();
       default:        rep.fail($sformatf("unknown case %s", case_name));
     endcase
