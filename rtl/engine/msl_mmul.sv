@@ -115,6 +115,7 @@ module msl_mmul #(
   bank_t             slot_bank         [     SLOTS];
   acc_row_t          slot_row          [     SLOTS];
   logic              slot_drain        [     SLOTS];
+  logic        [3:0] slot_result       [     SLOTS];
 
   row_t              cache_q           [CACHE_ROWS];
   word_t             n_prime_q         [         2];
@@ -148,9 +149,9 @@ module msl_mmul #(
   logic        [3:0] arrive_row;
   row_t              arrive_data;
 
-  logic              copy_active;
   slot_t             copy_dst;
   slot_t             copy_src;
+  logic              copy_to_a;
   logic              copy_to_b;
   logic        [3:0] copy_row;
   logic              copy_last;
@@ -184,6 +185,10 @@ module msl_mmul #(
   bank_t             frame_bank;
   acc_row_t          frame_row;
 
+  logic        [1:0] res_row_valid;
+  slot_t             res_row_slot;
+  logic        [3:0] res_row_index     [         2];
+  row_t              res_row_data      [         2];
   logic              res_done;
   slot_t             res_done_slot;
   logic              drain_pick;
@@ -223,6 +228,7 @@ module msl_mmul #(
       .copy_last        (copy_last),
       .copy_dst         (copy_dst),
       .copy_src         (copy_src),
+      .copy_to_a        (copy_to_a),
       .copy_to_b        (copy_to_b),
       .copy_row         (copy_row),
       .copy_guard_row   (copy_guard_row),
@@ -249,6 +255,8 @@ module msl_mmul #(
       .pick_last_iter   (pick_last_iter),
       .frame_bank       (frame_bank),
       .frame_row        (frame_row),
+      .res_row_valid    (res_row_valid),
+      .res_row_slot     (res_row_slot),
       .res_done         (res_done),
       .res_done_slot    (res_done_slot),
       .drain_pick       (drain_pick),
@@ -282,7 +290,8 @@ module msl_mmul #(
       .slot_pending     (slot_pending),
       .slot_bank        (slot_bank),
       .slot_row         (slot_row),
-      .slot_drain       (slot_drain)
+      .slot_drain       (slot_drain),
+      .slot_result      (slot_result)
   );
 
   // ===========================================================================
@@ -370,11 +379,12 @@ module msl_mmul #(
       .slot_b_src (slot_b_src),
       .slot_a_done(slot_a_done),
       .slot_b_done(slot_b_done),
+      .slot_result(slot_result),
       .arrive_b   (arrive_b),
       .read_data  (copy_data),
-      .active     (copy_active),
       .dst        (copy_dst),
       .src        (copy_src),
+      .to_a       (copy_to_a),
       .to_b       (copy_to_b),
       .row        (copy_row),
       .last       (copy_last),
@@ -386,10 +396,6 @@ module msl_mmul #(
   // ===========================================================================
   // OPERAND AND RESULT ROWS
   // ===========================================================================
-  logic  [1:0] res_row_valid;
-  slot_t       res_row_slot;
-  logic  [3:0] res_row_index    [    2];
-  row_t        res_row_data     [    2];
   logic  [6:0] quot_a_index;
   word_t       quot_a_word;
   word_t       a_low            [SLOTS];
@@ -420,7 +426,8 @@ module msl_mmul #(
       .arrive_slot    (arrive_slot),
       .arrive_row     (arrive_row),
       .arrive_data    (arrive_data),
-      .copy_active    (copy_active),
+      .copy_write     (copy_write),
+      .copy_to_a      (copy_to_a),
       .copy_to_b      (copy_to_b),
       .copy_dst       (copy_dst),
       .copy_src       (copy_src),
@@ -537,6 +544,7 @@ module msl_mmul #(
       .slot_b0     (slot_b0),
       .slot_c      (slot_c),
       .n_prime     (n_prime_q),
+      .slot_result (slot_result),
       .a_low       (a_low),
       .pick        (prep_pick),
       .pick_slot   (prep_slot),
@@ -595,6 +603,7 @@ module msl_mmul #(
       .copy_write      (copy_write),
       .copy_last       (copy_last),
       .copy_dst        (copy_dst),
+      .copy_to_a       (copy_to_a),
       .copy_to_b       (copy_to_b),
       .quot_trigger    (quot_trigger),
       .quot_slot       (quot_slot),

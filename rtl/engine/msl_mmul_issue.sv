@@ -41,6 +41,7 @@ module msl_mmul_issue #(
     input logic                    copy_write,
     input logic                    copy_last,
     input logic [SLOT_ID_BITS-1:0] copy_dst,
+    input logic                    copy_to_a,
     input logic                    copy_to_b,
 
     // digits starting now, which make their slot a candidate
@@ -164,7 +165,7 @@ module msl_mmul_issue #(
     for (int slot = 0; slot < SLOTS; slot++) begin
       logic last_copy;
       last_copy = copy_write && copy_last && (copy_dst == slot_t'(slot));
-      rows_in[slot][0] = slot_a_done[slot] || (last_copy && !copy_to_b)
+      rows_in[slot][0] = slot_a_done[slot] || (last_copy && copy_to_a)
           || (arrive_a && (arrive_slot == slot_t'(slot)) && (slot_a_rows[slot] + 4'd1 == slot_rows[slot]));
       rows_in[slot][1] = slot_b_done[slot] || (last_copy && copy_to_b)
           || (arrive_b && (arrive_slot == slot_t'(slot)) && (slot_b_rows[slot] + 4'd1 == slot_rows[slot]));

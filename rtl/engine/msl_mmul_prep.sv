@@ -8,19 +8,20 @@ module msl_mmul_prep #(
     input logic rst_n,
     input logic clear,
 
-    input msl_mmul_pkg::slot_state_e                    slot_state[SLOTS],
-    input msl_mmul_pkg::prep_state_e                    slot_prep [SLOTS],
-    input logic                                         slot_mod  [SLOTS],
-    input logic                                         slot_a_fwd[SLOTS],
-    input logic                                         slot_b_fwd[SLOTS],
-    input logic                      [SLOT_ID_BITS-1:0] slot_a_src[SLOTS],
-    input logic                      [SLOT_ID_BITS-1:0] slot_b_src[SLOTS],
-    input logic                                         slot_a0_ok[SLOTS],
-    input logic                                         slot_b0_ok[SLOTS],
-    input logic                      [   WORD_BITS-1:0] slot_b0   [SLOTS],
-    input logic                      [   WORD_BITS-1:0] slot_c    [SLOTS],
-    input logic                      [   WORD_BITS-1:0] n_prime   [    2],
-    input logic                      [   WORD_BITS-1:0] a_low     [SLOTS],  // a_0 of every slot
+    input msl_mmul_pkg::slot_state_e                    slot_state [SLOTS],
+    input msl_mmul_pkg::prep_state_e                    slot_prep  [SLOTS],
+    input logic                                         slot_mod   [SLOTS],
+    input logic                                         slot_a_fwd [SLOTS],
+    input logic                                         slot_b_fwd [SLOTS],
+    input logic                      [SLOT_ID_BITS-1:0] slot_a_src [SLOTS],
+    input logic                      [SLOT_ID_BITS-1:0] slot_b_src [SLOTS],
+    input logic                                         slot_a0_ok [SLOTS],
+    input logic                                         slot_b0_ok [SLOTS],
+    input logic                      [   WORD_BITS-1:0] slot_b0    [SLOTS],
+    input logic                      [   WORD_BITS-1:0] slot_c     [SLOTS],
+    input logic                      [   WORD_BITS-1:0] n_prime    [    2],
+    input logic                      [             3:0] slot_result[SLOTS],  // rows resolved
+    input logic                      [   WORD_BITS-1:0] a_low      [SLOTS],  // a_0 of every slot
 
     output logic                    pick,
     output logic [SLOT_ID_BITS-1:0] pick_slot,
@@ -51,17 +52,15 @@ module msl_mmul_prep #(
   word_t op_x;
   word_t op_y;
 
-  // A forwarded operand's low word is read from its producer's result as soon as that is
-  // complete, so the preparation passes overlap the row copies.
+  // A forwarded operand's low word is read from its producer's result as soon as the first
+  // result row is written, so the preparation passes overlap the producer's resolve.
   logic  a0_forwarded[SLOTS];
   logic  b0_forwarded[SLOTS];
 
   always_comb begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      a0_forwarded[slot] = slot_a_fwd[slot]
-          && ((slot_state[slot_a_src[slot]] == SLOT_DONE) || (slot_state[slot_a_src[slot]] == SLOT_HOLD));
-      b0_forwarded[slot] = slot_b_fwd[slot]
-          && ((slot_state[slot_b_src[slot]] == SLOT_DONE) || (slot_state[slot_b_src[slot]] == SLOT_HOLD));
+      a0_forwarded[slot] = slot_a_fwd[slot] && (slot_result[slot_a_src[slot]] != '0);
+      b0_forwarded[slot] = slot_b_fwd[slot] && (slot_result[slot_b_src[slot]] != '0);
     end
   end
 

@@ -36,6 +36,7 @@ module msl_mmul_slots #(
     input logic                    copy_last,
     input logic [SLOT_ID_BITS-1:0] copy_dst,
     input logic [SLOT_ID_BITS-1:0] copy_src,
+    input logic                    copy_to_a,
     input logic                    copy_to_b,
     input logic [             3:0] copy_row,
     input logic                    copy_guard_row,
@@ -70,6 +71,8 @@ module msl_mmul_slots #(
     input logic [ACC_ROW_BITS-1:0] frame_row,
 
     // result and drain
+    input logic [             1:0] res_row_valid,
+    input logic [SLOT_ID_BITS-1:0] res_row_slot,
     input logic                    res_done,
     input logic [SLOT_ID_BITS-1:0] res_done_slot,
     input logic                    drain_pick,
@@ -104,7 +107,8 @@ module msl_mmul_slots #(
     output logic                                         slot_pending[SMALL_SLOTS+LARGE_SLOTS],
     output logic                      [   BANK_BITS-1:0] slot_bank   [SMALL_SLOTS+LARGE_SLOTS],
     output logic                      [ACC_ROW_BITS-1:0] slot_row    [SMALL_SLOTS+LARGE_SLOTS],
-    output logic                                         slot_drain  [SMALL_SLOTS+LARGE_SLOTS]
+    output logic                                         slot_drain  [SMALL_SLOTS+LARGE_SLOTS],
+    output logic                      [             3:0] slot_result [SMALL_SLOTS+LARGE_SLOTS]
 );
 
   import msl_pkg::*;
@@ -205,6 +209,7 @@ module msl_mmul_slots #(
         slot_bank[slot]    <= '0;
         slot_row[slot]     <= '0;
         slot_drain[slot]   <= 1'b0;
+        slot_result[slot]  <= '0;
         slot_copies[slot]  <= '0;
       end
     end else begin
@@ -235,12 +240,15 @@ module msl_mmul_slots #(
           slot_bank[slot]   <= '0;
           slot_row[slot]    <= '0;
           slot_drain[slot]  <= 1'b0;
+          slot_result[slot] <= '0;
         end
 
         // forwarding references
         if (accept_product && match_a && (match_a_slot == slot_t'(slot))) copies = copies + 4'd1;
         if (accept_product && match_b && (match_b_slot == slot_t'(slot))) copies = copies + 4'd1;
-        if (copy_write && copy_last && (copy_src == slot_t'(slot))) copies = copies - 4'd1;
+        if (copy_write && copy_last && (copy_src == slot_t'(slot))) begin
+          copies = copies - 4'(copy_to_a) - 4'(copy_to_b);
+        end
         slot_copies[slot] <= copies;
 
         // operand rows from the RAM
@@ -261,19 +269,23 @@ module msl_mmul_slots #(
         end
 
         // operand rows from a producer
-        if (copy_write && (copy_dst == slot_t'(slot))) begin
-          if (copy_to_b) begin
-            if (copy_row == '0) begin
-              slot_b0[slot]    <= copy_low_word;
-              slot_b0_ok[slot] <= 1'b1;
-            end
-            if (copy_guard_row) slot_b_guard[slot] <= copy_guard_bit;
-            if (copy_last) slot_b_done[slot] <= 1'b1;
-          end else begin
-            if (copy_row == '0) slot_a0_ok[slot] <= 1'b1;
-            if (copy_guard_row) slot_a_guard[slot] <= copy_guard_bit;
-            if (copy_last) slot_a_done[slot] <= 1'b1;
+        if (copy_write && copy_to_b && (copy_dst == slot_t'(slot))) begin
+          if (copy_row == '0) begin
+            slot_b0[slot]    <= copy_low_word;
+            slot_b0_ok[slot] <= 1'b1;
           end
+          if (copy_guard_row) slot_b_guard[slot] <= copy_guard_bit;
+          if (copy_last) slot_b_done[slot] <= 1'b1;
+        end
+        if (copy_write && copy_to_a && (copy_dst == slot_t'(slot))) begin
+          if (copy_row == '0) slot_a0_ok[slot] <= 1'b1;
+          if (copy_guard_row) slot_a_guard[slot] <= copy_guard_bit;
+          if (copy_last) slot_a_done[slot] <= 1'b1;
+        end
+
+        // result rows written so far, which a consumer may copy
+        if ((res_row_valid != '0) && (res_row_slot == slot_t'(slot))) begin
+          slot_result[slot] <= slot_result[slot] + 4'(res_row_valid[0]) + 4'(res_row_valid[1]);
         end
 
         if ((slot_state[slot] == SLOT_LOAD) && slot_a_done[slot] && slot_b_done[slot]

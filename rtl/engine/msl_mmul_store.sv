@@ -23,7 +23,8 @@ module msl_mmul_store #(
     input logic [msl_pkg::CTX_BANKS-1:0][WORD_BITS-1:0] arrive_data,
 
     // producer rows copied into a consumer, read in the same cycle
-    input  logic                                         copy_active,
+    input  logic                                         copy_write,
+    input  logic                                         copy_to_a,
     input  logic                                         copy_to_b,
     input  logic [      SLOT_ID_BITS-1:0]                copy_dst,
     input  logic [      SLOT_ID_BITS-1:0]                copy_src,
@@ -90,7 +91,7 @@ module msl_mmul_store #(
       end
     end else begin
       if (arrive_a) op_a_q[op_base(arrive_slot)+op_row_t'(arrive_row)] <= arrive_data;
-      if (copy_active && !copy_to_b) op_a_q[op_base(copy_dst)+op_row_t'(copy_row)] <= copy_data;
+      if (copy_write && copy_to_a) op_a_q[op_base(copy_dst)+op_row_t'(copy_row)] <= copy_data;
       for (int unsigned half = 0; half < 2; half++) begin
         if (res_row_valid[half]) begin
           op_a_q[op_base(res_row_slot)+op_row_t'(res_row_index[half])] <= res_row_data[half];
@@ -118,7 +119,7 @@ module msl_mmul_store #(
   row_t    b_write_data;
 
   always_comb begin
-    b_write = arrive_b || (copy_active && copy_to_b);
+    b_write = arrive_b || (copy_write && copy_to_b);
     b_write_row = arrive_b ? op_base(arrive_slot) + op_row_t'(arrive_row) :
         op_base(copy_dst) + op_row_t'(copy_row);
     b_write_data = arrive_b ? arrive_data : copy_data;
