@@ -206,7 +206,8 @@ the README's known issues.
      - high
      - Known miss, stated in the plan with the RSA-2048 figure at risk.
        Streamed rows, a short word-0 path and a fused preparation are the
-       route. Streaming is not built
+       route. Copies now follow the resolve row by row (14 cycles).
+       Stream-in writes are not built
      - ``test-mmul`` ``mmul-figure-dependent-start-1024`` (fails)
    * - M2
      - The 256-bit chain is 37 cycles by the plan's own stage counts
@@ -277,3 +278,13 @@ the README's known issues.
      - low
      - Stated limit (P-384 12 beats against 9, P-521 27 against 20.25)
      - None
+   * - M14
+     - A copy that follows the resolve reads a producer row before it is
+       written, or a reallocated slot keeps the row count of its last
+       product and a consumer copies stale rows
+     - high
+     - The copy stalls on a row at or past the producer's count until the
+       producer is done. The count is cleared at allocation and changes
+       only in a cycle that writes a result row
+     - ``test-mmul`` forwarded batches at every size, chains at 256, 1,024
+       and 2,048 bits

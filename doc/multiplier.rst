@@ -334,6 +334,32 @@ a bypass of streamed half rows into the select stage and the fused
 preparation bring it to about 9, still above 6. At 13, two interleaved
 RSA-2048 CRT chains take about 198,100 cycles against 200,000.
 
+Modules
+-------
+
+``msl_mmul`` keeps the command accept, the loads, the quotient path glue, the
+lanes, the accumulator, the resolve pipe, the drain and the modulus cache. The
+rest sits in modules of its own, connected by flat ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Contents
+   * - ``msl_mmul_pkg``
+     - slot and preparation states, target codes, row placement of a slot
+   * - ``msl_mmul_slots``
+     - slot allocation and source match, every per-slot register
+   * - ``msl_mmul_store``
+     - A and result rows, B rows with their valid bits and scrub
+   * - ``msl_mmul_issue``
+     - pick, address and select stages, lane operands of a beat
+   * - ``msl_mmul_copy``
+     - copies of a producer's result rows into a consumer's operand rows
+   * - ``msl_mmul_prep``
+     - preparation passes (c and m0) on their own low multiplier
+
 Status of the RTL
 -----------------
 
@@ -348,10 +374,26 @@ The RTL follows this note in part. Built and tested (``test-mmul``,
   address and select stages, with pending bits in place of bookings;
 - the one-cycle clear of every flop listed above;
 - the parameters ``SMALL_SLOTS``, ``LARGE_SLOTS``, ``SMALL_WORDS`` and
-  ``MAX_WORDS``.
+  ``MAX_WORDS``;
+- the split into the modules above;
+- copies that follow the resolve pipe. Each slot counts its result rows
+  written so far. A consumer's copy starts with the producer's first
+  resolved row and stalls on a row that is not resolved yet, the preparation
+  passes read a_0 once row 0 is written, and both operands of a square are
+  copied together. The dependent 1,024-bit start is 14 cycles
+  (``test-mmul``), down from 19.
+
+``make synth-mmul`` times the control modules as well (unbuffered netlist,
+slow corner, worst register-to-register slack at 2.5 ns): ``msl_mmul_copy``
++1,691 ps, ``msl_mmul_prep`` +183 ps, ``msl_mmul_slots`` -415 ps and
+``msl_mmul_issue`` -13,980 ps. The issue figure is the round-robin pick, a
+chain of fourteen compares of slot iterations, which has to become a tree
+of pairwise compares. The paths from the module inputs are worse still
+(prep -28,990 ps, issue -14,547 ps), because the slot number of a pick
+selects 64-bit and 512-bit words without fanout buffering.
 
 Not built yet: the A store and the result store (A and result rows are still
-one flop array, about 27 kbit per engine), streaming into a dependent
-product (finished rows are still copied), the three-stage quotient path with
-a·c formed ahead, the fused preparation, and the split of ``msl_mmul.sv``
-below 600 lines.
+one flop array, about 27 kbit per engine), the stream-in write of resolved
+rows into a subscribed consumer and a pick ahead of the consumer's last
+rows, the three-stage quotient path with a·c formed ahead, and the fused
+preparation.
