@@ -14,8 +14,8 @@ module msl_scalar_chk
     input logic                     abort,
     /* verilator lint_off UNUSEDSIGNAL */
     input sc_cmd_t                  cur,
-    input sc_cmd_t                  new_cmd,    // only the word count is checked
-    input logic    [ WORD_BITS+1:0] s4_total,   // only the carry bits are checked
+    input sc_cmd_t                  new_cmd,      // only the word count is checked
+    input logic    [ WORD_BITS+1:0] s4_total,     // only the carry bits are checked
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                     s3_valid,
     input logic    [  IDX_BITS-1:0] s3_iter,
@@ -23,7 +23,10 @@ module msl_scalar_chk
     input logic                     tok_valid,
     input logic                     tok_take,
     input logic                     d1_valid,
-    input logic                     accept
+    input logic                     accept,
+    input logic                     word_store,
+    input logic    [ WORD_BITS-1:0] word_addend,
+    input logic    [ WORD_BITS-1:0] word_result
 );
 
   // k + r m fits one word above k, so the top word of every pass carries nothing out
@@ -46,6 +49,12 @@ module msl_scalar_chk
   token_held :
   assert property (@(posedge clk) disable iff (!rst_n || abort)
       tok_valid && !tok_take |=> tok_valid);
+
+  // x n' = -1 mod 2^WORD_BITS for every odd x
+  word_inverse :
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+      word_store && cur.op == SC_NINV && word_addend[0] |->
+      WORD_BITS'(word_addend * word_result + WORD_BITS'(1)) == '0);
 
   no_accept_while_digit_pending :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> !d1_valid);

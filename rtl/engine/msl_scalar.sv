@@ -35,13 +35,17 @@ module msl_scalar
   typedef logic [SLICE_IDX_BITS-1:0] slice_idx_t;
   typedef logic [CTX_BANKS-1:0][WORD_BITS-1:0] slice_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ST_IDLE,
     ST_WAIT,
     ST_LOAD,
     ST_FILL,
     ST_MUL,
-    ST_DRAIN
+    ST_DRAIN,
+    ST_WORD_LOAD,
+    ST_WORD_FILL,
+    ST_WORD_RUN,
+    ST_WORD_STORE
   } state_e;
 
   typedef enum logic [1:0] {
@@ -69,9 +73,11 @@ module msl_scalar
   logic accept;
   logic d1_valid;
   logic tok_valid;
+  logic word_op;
 
   assign new_cmd = cmd.cmd;
   assign accept = cmd.valid && cmd.ready;
+  assign word_op = cur.op inside {SC_NINV, SC_LOWMUL};
   assign clear_all = abort || (state == ST_WAIT && cur.op == SC_CLEAR && !tok_valid);
 
   // COMMAND FRONT
@@ -93,18 +99,15 @@ module msl_scalar
       default: load_addr = cur.src_m + ctx_addr_t'(load_base_word);
     endcase
     for (int unsigned k = 0; k < CTX_BANKS; k++) begin
-      load_mask[k] = (load_phase == LD_R) ? (k == 0) : (idx_t'(k) < load_left);
+      load_mask[k] = (load_phase == LD_R || word_op) ? (k == 0) : (idx_t'(k) < load_left);
     end
-    load_last = (load_phase == LD_M) && (load_slice == load_slices - slice_idx_t'(1));
+    if (word_op) load_last = (load_phase == LD_R) || (cur.op == SC_NINV);
+    else load_last = (load_phase == LD_M) && (load_slice == load_slices - slice_idx_t'(1));
   end
 
-  assign ram.rd_req  = (state == ST_LOAD);
+  assign ram.rd_req  = (state == ST_LOAD) || (state == ST_WORD_LOAD);
   assign ram.rd_addr = load_addr;
   assign ram.rd_mask = load_mask;
-  assign ram.wr_req  = 1'b0;
-  assign ram.wr_addr = '0;
-  assign ram.wr_mask = '0;
-  assign ram.wr_data = '0;
 
   // Read tags, aligned with the data two cycles after the grant
   logic       rd_valid_q[2];
@@ -277,6 +280,60 @@ module msl_scalar
   assign loop_carry_low  = s3_first ? '0 : carry_low;
   assign loop_carry_high = s3_first ? '0 : carry_high;
 
+  // WORD OPERATIONS
+  // Both take one add per cycle for WORD_BITS cycles, whatever the operands.
+  // n' keeps s = (1 + x y) / 2^i and adds x whenever s is odd, so the bits
+  // of y come out low first. The low product adds a << i for each set bit i of b.
+  word_t                word_acc;
+  word_t                word_addend;
+  word_t                word_bits;
+  logic  [BIT_BITS-1:0] word_step;
+  logic                 word_pick;
+  logic  [ WORD_BITS:0] word_sum;
+  word_t                word_result;
+
+  assign word_pick = (cur.op == SC_NINV) ? word_acc[0] : word_bits[0];
+  assign word_sum = (WORD_BITS + 1)'(word_acc) + (WORD_BITS + 1)'(word_pick ? word_addend : '0);
+  assign word_result = (cur.op == SC_NINV) ? word_bits : word_acc;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_all) begin
+      word_acc    <= '0;
+      word_addend <= '0;
+      word_bits   <= '0;
+    end else if (state == ST_WORD_RUN) begin
+      if (cur.op == SC_NINV) begin
+        word_acc  <= word_sum[WORD_BITS:1];
+        word_bits <= {word_pick, word_bits[WORD_BITS-1:1]};
+      end else begin
+        word_acc    <= word_sum[WORD_BITS-1:0];
+        word_addend <= word_addend << 1;
+        word_bits   <= word_bits >> 1;
+      end
+    end else if (rd_valid_q[1] && word_op) begin
+      if (rd_phase_q[1] == LD_K) begin
+        word_addend <= ram.rd_data[0];
+        word_acc    <= (cur.op == SC_NINV) ? word_t'(1) : '0;
+        word_bits   <= '0;
+      end else begin
+        word_bits <= ram.rd_data[0];
+      end
+    end
+  end
+
+  logic word_store;
+
+  assign word_store  = (state == ST_WORD_STORE);
+  assign ram.wr_req  = word_store;
+  assign ram.wr_addr = cur.src_m;
+
+  always_comb begin
+    ram.wr_mask = '0;
+    ram.wr_data = '0;
+    ram.wr_mask[0] = 1'b1;
+    ram.wr_data[0] = word_result;
+  end
+
   // CONTROL
   logic blind_done;
   assign blind_done = (state == ST_DRAIN) && (pipe_busy == '0);
@@ -290,6 +347,7 @@ module msl_scalar
       load_slices <= '0;
       pass        <= '0;
       iter        <= '0;
+      word_step   <= '0;
     end else begin
       unique case (state)
         ST_IDLE: begin
@@ -301,7 +359,9 @@ module msl_scalar
                                         SLICE_BITS);
             pass <= '0;
             iter <= '0;
+            word_step <= '0;
             if (new_cmd.op == SC_BLIND || new_cmd.op == SC_CLEAR) state <= ST_WAIT;
+            if (new_cmd.op inside {SC_NINV, SC_LOWMUL}) state <= ST_WORD_LOAD;
           end
         end
         ST_WAIT: begin
@@ -328,6 +388,22 @@ module msl_scalar
         end
         ST_FILL: begin
           if (rd_valid_q[1] && rd_last_q[1]) state <= ST_MUL;
+        end
+        ST_WORD_LOAD: begin
+          if (ram.rd_gnt) begin
+            if (load_last) state <= ST_WORD_FILL;
+            else load_phase <= LD_R;
+          end
+        end
+        ST_WORD_FILL: begin
+          if (rd_valid_q[1] && rd_last_q[1]) state <= ST_WORD_RUN;
+        end
+        ST_WORD_RUN: begin
+          word_step <= word_step + BIT_BITS'(1);
+          if (word_step == BIT_BITS'(WORD_BITS - 1)) state <= ST_WORD_STORE;
+        end
+        ST_WORD_STORE: begin
+          if (ram.wr_gnt) state <= ST_IDLE;
         end
         ST_MUL: begin
           if (iter == idx_t'(cur.words)) begin
@@ -357,7 +433,7 @@ module msl_scalar
       if (state == ST_WAIT && cur.op == SC_BLIND && !tok_valid) begin
         for (int unsigned w = 0; w < REG_WORDS; w++) sreg[cur.reg_sel][w] <= '0;
       end
-      if (rd_valid_q[1]) begin
+      if (rd_valid_q[1] && !word_op) begin
         for (int unsigned w = 0; w < MAX_WORDS; w++) begin
           if (slice_idx_t'(w / CTX_BANKS) == rd_slice_q[1]) begin
             if (rd_phase_q[1] == LD_K) begin
@@ -515,12 +591,13 @@ module msl_scalar
     rel_now_tag = new_cmd.tag;
     wb_now      = 1'b0;
     wb_now_tag  = cur.tag;
-    if (accept && new_cmd.op != SC_BLIND) rel_now = 1'b1;
-    if (state == ST_LOAD && ram.rd_gnt && load_last) begin
+    if (accept && !(new_cmd.op inside {SC_BLIND, SC_NINV, SC_LOWMUL})) rel_now = 1'b1;
+    if ((state == ST_LOAD || state == ST_WORD_LOAD) && ram.rd_gnt && load_last) begin
       rel_now     = 1'b1;
       rel_now_tag = cur.tag;
     end
     if (blind_done || (state == ST_WAIT && cur.op == SC_CLEAR && !tok_valid)) wb_now = 1'b1;
+    if (state == ST_WORD_STORE && ram.wr_gnt) wb_now = 1'b1;
     if (tok_take) begin
       wb_now     = 1'b1;
       wb_now_tag = tok_tag;

@@ -272,8 +272,9 @@ package msl_pkg;
     SC_NIBBLE = 3'd2,  // plain nibble at window imm
     SC_BIT    = 3'd3,  // bit imm as the secret select bit
     SC_CLEAR  = 3'd4,
-    SC_PAIR   = 3'd5   // plain 2-bit digit at window imm
-                       // 3'd6 and 3'd7 are free for the 64-bit word operations of the RSA key load
+    SC_PAIR   = 3'd5,  // plain 2-bit digit at window imm
+    SC_NINV   = 3'd6,  // word at src_m = -(word at src_k)^-1 mod 2^64
+    SC_LOWMUL = 3'd7   // word at src_m = low word of (word at src_k) * (word at src_r)
   } sc_op_e;
 
   typedef struct packed {

@@ -1,10 +1,10 @@
 #!/usr/bin/env python3
-"""Write scalar unit test cases: blinding k' = k + r m and every digit of k', computed with Python integers."""
+"""Write scalar unit test cases: blinding k' = k + r m, every digit of k' and the word operations, from Python integers."""
 import argparse
 import random
 from pathlib import Path
 
-SC_BLIND, SC_DIGIT, SC_NIBBLE, SC_BIT, SC_CLEAR, SC_PAIR = range(6)
+SC_BLIND, SC_DIGIT, SC_NIBBLE, SC_BIT, SC_CLEAR, SC_PAIR, SC_NINV, SC_LOWMUL = range(8)
 
 
 def booth_digits(value, windows):
@@ -99,6 +99,52 @@ def main():
     for i in range(0, word * 17 // 4):
         out.cmd(SC_NIBBLE, reg=0, imm=i)
         out.token(0, (k0 >> (4 * i)) & 15, 0)
+    lines.append("WAIT")
+    lines.append("END")
+
+    # WORD OPERATIONS, n' = -x^-1 and the low word of a product
+    mask = (1 << word) - 1
+
+    def word_case(name, x, y=None, measure=False):
+        src, other, dst = rng.randrange(1000), rng.randrange(1000), rng.randrange(1000)
+        while len({src, other, dst}) < 3:
+            other, dst = rng.randrange(1000), rng.randrange(1000)
+        lines.append(f"CASE {name}")
+        lines.append(f"MEM {src} 1 {x:x}")
+        lines.append(f"MEM {dst} 1 {rng.getrandbits(word):x}")
+        if y is None:
+            want = (-pow(x, -1, 1 << word)) & mask
+            if measure:
+                lines.append("MEASURE ninv")
+            out.cmd(SC_NINV, src, 0, dst)
+        else:
+            lines.append(f"MEM {other} 1 {y:x}")
+            want = (x * y) & mask
+            if measure:
+                lines.append("MEASURE lowmul")
+            out.cmd(SC_LOWMUL, src, other, dst)
+        lines.append("WAIT")
+        lines.append(f"READ {dst} {want:x}")
+        lines.append(f"READ {src} {x:x}")
+        lines.append("END")
+
+    for x in (1, 3, mask, mask - 2, (1 << (word - 1)) + 1, 0x5555 & mask | 1):
+        word_case(f"ninv_{x:x}", x)
+    for index in range(8):
+        word_case(f"ninv_rand{index}", rng.getrandbits(word) | 1, measure=(index == 0))
+    for x, y in ((0, 0), (1, mask), (mask, mask), (1 << (word - 1), 3)):
+        word_case(f"lowmul_{x:x}_{y:x}", x, y)
+    for index in range(8):
+        word_case(f"lowmul_rand{index}", rng.getrandbits(word), rng.getrandbits(word),
+                  measure=(index == 0))
+
+    # A WORD OPERATION LEAVES THE SCALAR REGISTERS ALONE
+    kept = blind_case("blind_before_words", 8, "rand", 1)
+    word_case("ninv_between", rng.getrandbits(word) | 1)
+    lines.append("CASE reg1_kept_after_words")
+    for i in range(0, word * 9 // 4):
+        out.cmd(SC_NIBBLE, reg=1, imm=i)
+        out.token(0, (kept >> (4 * i)) & 15, 0)
     lines.append("WAIT")
     lines.append("END")
 

@@ -149,6 +149,17 @@ module tb_scalar;
     mul_port.wr_req = 1'b0;
   endtask
 
+  task automatic ram_read(input int unsigned addr, output logic [WORD_BITS-1:0] value);
+    @(negedge clk);
+    mul_port.rd_req  = 1'b1;
+    mul_port.rd_addr = ctx_addr_t'(addr);
+    mul_port.rd_mask = LANES'(1);
+    @(negedge clk);
+    mul_port.rd_req = 1'b0;
+    @(negedge clk);
+    value = mul_port.rd_data[0];
+  endtask
+
   task automatic issue(input sc_cmd_t c);
     logic taken;
     @(negedge clk);
@@ -194,6 +205,7 @@ module tb_scalar;
     string path;
     string keyword;
     string case_name;
+    string measure_name;
     int fd;
     int code;
     int cmds;
@@ -266,6 +278,13 @@ module tb_scalar;
             issue(c);
             cmds++;
           end
+          "READ": begin
+            logic [WORD_BITS-1:0] got;
+            code = $fscanf(fd, "%d %h", f[0], value);
+            ram_read(f[0], got);
+            if (got != value[WORD_BITS-1:0])
+              fail($sformatf("word %0d is %h, expected %h", f[0], got, value[WORD_BITS-1:0]));
+          end
           "TOKEN": begin
             token_t t;
             code = $fscanf(fd, "%d %d %d", f[0], f[1], f[2]);
@@ -277,12 +296,13 @@ module tb_scalar;
           "WAIT": begin
             wait_idle();
             if (measure != 0) begin
-              $display("MEASURE %s blind_latency_cycles %0d", case_name, wb_cycle - accept_cycle);
+              $display("MEASURE %s %s_latency_cycles %0d", case_name, measure_name,
+                       wb_cycle - accept_cycle);
               measure = 0;
             end
           end
           "MEASURE": begin
-            code = $fscanf(fd, "%s", keyword);
+            code = $fscanf(fd, "%s", measure_name);
             measure = 1;
           end
           "ABORT": begin
