@@ -21,7 +21,12 @@ import sys
 #   JMP, CALL, RET with a four-deep return stack
 #   FAULT_IF  wait for the compare in flight, set the fault status if flag == imm[0]
 #   ZERO_IF   the same for the zero-result status
+#   INVALID_IF, REJECT_IF  the same for the invalid-input and invalid-signature status
+#   JMP_IF    wait for the compare in flight, jump to target if flag == imm[0]; only
+#             for flags of public values
 # With index set, a unit instruction's imm is imm + counter (10 bits, wrapping).
+# The scalar unit's word operations NINV and LOWMUL read one or two words (k, r)
+# and write one word at m, which is also their dst for the scoreboard.
 # With guard set, an add/subtract command reads src_b in place of src_a once the
 # status is no longer OK, which writes zeros where results would go.
 PC_BITS = 13
@@ -31,11 +36,14 @@ CTX_WORDS = 1024
 
 KINDS = {"CTL": 0, "MUL": 1, "AS": 2, "SC": 3}
 CTL_OPS = {"NOP": 0, "END": 1, "JMP": 2, "CALL": 3, "RET": 4, "SETC": 5, "LOOP": 6,
-           "SYNC": 7, "FAULT_IF": 8, "ZERO_IF": 9}
+           "SYNC": 7, "FAULT_IF": 8, "ZERO_IF": 9, "INVALID_IF": 10, "REJECT_IF": 11,
+           "JMP_IF": 12}
 MUL_OPS = {"AB": 0, "ABPC": 1, "ABMC": 2, "LDMOD": 3, "CLEAR": 4}
 AS_OPS = {"ADD": 0, "SUB": 1, "DBL": 2, "COPY": 3, "LDZ": 4, "LDC": 5, "SEL": 6,
           "SCAN": 7, "CANON": 8, "CMP": 9, "CLEAR": 10}
-SC_OPS = {"BLIND": 0, "DIGIT": 1, "NIBBLE": 2, "BIT": 3, "CLEAR": 4, "PAIR": 5}
+SC_OPS = {"BLIND": 0, "DIGIT": 1, "NIBBLE": 2, "BIT": 3, "CLEAR": 4, "PAIR": 5, "NINV": 6,
+          "LOWMUL": 7}
+SC_WORD_OPS = ("NINV", "LOWMUL")
 OPS = {"CTL": CTL_OPS, "MUL": MUL_OPS, "AS": AS_OPS, "SC": SC_OPS}
 
 OPCODES = {"ECDSA_SIGN": 0x01, "ECDSA_VERIFY": 0x02, "EC_KEYGEN": 0x03, "ECDH": 0x04,
@@ -77,11 +85,11 @@ class Instr:
         f = self.f
         if self.kind == "CTL":
             args = []
-            if self.op in ("JMP", "CALL", "LOOP"):
+            if self.op in ("JMP", "CALL", "LOOP", "JMP_IF"):
                 args.append(f"@{f['target']}")
             if self.op in ("SETC", "LOOP"):
                 args.append(f"c{f['counter']}")
-            if self.op in ("SETC", "FAULT_IF", "ZERO_IF"):
+            if self.op in ("SETC", "FAULT_IF", "ZERO_IF", "INVALID_IF", "REJECT_IF", "JMP_IF"):
                 args.append(str(f["imm"]))
             return f"{self.op} " + " ".join(args)
         text = f"{self.kind}.{self.op} d={f['dst']} a={f['src_a']} b={f['src_b']}"
@@ -206,6 +214,13 @@ class Asm:
             ins.f.update(span_a=span(k, words + 1), span_b=span(r, 1), span_c=span(m, words + 1))
             ins.reads = [(k, words + 1), (r, 1), (m, words + 1)]
             ins.writes = [(SCALAR_REG, 1)]
+        elif op in SC_WORD_OPS:
+            ins.f.update(dst=m, span_a=span(k, 1), span_dst=span(m, 1))
+            ins.reads = [(k, 1)]
+            if op == "LOWMUL":
+                ins.f["span_b"] = span(r, 1)
+                ins.reads.append((r, 1))
+            ins.writes = [(m, 1)]
         else:
             ins.reads = [(SCALAR_REG, 1), (DIGIT_PORT, 1)]
             ins.writes = [(DIGIT_PORT, 1)]
@@ -234,6 +249,7 @@ MUL_WB = 47  # product issue to write-back
 MUL_FWD = 42  # forwarded operand's write-back to the product's write-back
 MUL_REL = 4
 MUL_SLOTS = 10
+SC_WORD = 72  # word operation issue to write-back
 AS_WB_TWO = 5
 AS_WB_ONE = 4
 AS_REL = 2
@@ -314,8 +330,9 @@ class Timing:
                 wb = t + (AS_WB_TWO if two else AS_WB_ONE)
                 rel = t + AS_REL
         else:
-            self.unit_free["SC"] = t + 1
-            wb = t + (120 if ins.op == "BLIND" else 3)
+            word = ins.op in SC_WORD_OPS
+            self.unit_free["SC"] = t + (SC_WORD if word else 1)
+            wb = t + (120 if ins.op == "BLIND" else SC_WORD if word else 3)
             rel = t + 2
         self.tags.append(wb)
         fwd = ins.kind == "MUL" and ins.op == "AB"
@@ -351,7 +368,7 @@ class Timing:
             if op == "END":
                 self.sync()
                 return self.now + 6
-            if op in ("SYNC", "FAULT_IF", "ZERO_IF"):
+            if op in ("SYNC", "FAULT_IF", "ZERO_IF", "INVALID_IF", "REJECT_IF", "JMP_IF"):
                 self.sync()
             elif op == "SETC":
                 counters[ins.f["counter"]] = ins.f["imm"]
@@ -389,6 +406,8 @@ def ready_latency(producer, consumer, addr):
         return MUL_WB + ABC_EXTRA + 1
     if producer.kind == "AS":
         return 36 if producer.op == "SCAN" else AS_WB_TWO + 1
+    if producer.op in SC_WORD_OPS:
+        return SC_WORD + 1
     return 120 if producer.op == "BLIND" else 3
 
 
@@ -463,7 +482,7 @@ def assemble(sources):
         asm.resolve()
         base = len(code)
         for ins in asm.code:
-            if ins.kind == "CTL" and ins.op in ("JMP", "CALL", "LOOP"):
+            if ins.kind == "CTL" and ins.op in ("JMP", "CALL", "LOOP", "JMP_IF"):
                 ins.f["target"] += base
         code += asm.code
         programs.append({"name": module.PROGRAM[0] + "_" + module.PROGRAM[1],

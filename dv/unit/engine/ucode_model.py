@@ -34,6 +34,8 @@ class Engine:
         self.flag = 0
         self.fault = False
         self.zero = False
+        self.invalid = False
+        self.rejected = False
         self.counters = [0] * 4
         self.stack = []
         self.steps = 0
@@ -119,7 +121,7 @@ class Engine:
             return
         if kind == "AS":
             src_a = f["src_a"]
-            if f["guard"] and (self.fault or self.zero):
+            if f["guard"] and (self.fault or self.zero or self.invalid or self.rejected):
                 src_a = f["src_b"]
             if op in ("ADD", "SUB", "DBL"):
                 n = self.modulus(f["mod_sel"], words)[0]
@@ -169,6 +171,17 @@ class Engine:
                 self.digit = ((self.scalar[f["mod_sel"]] >> (width * imm)) & ((1 << width) - 1), 0)
             elif op == "CLEAR":
                 self.scalar = [0, 0]
+            elif op == "NINV":
+                # An even word (a refused key) gives the unit's bit-serial result
+                x = self.mem[f["src_a"]]
+                acc, bits = 1, 0
+                for step in range(64):
+                    odd = acc & 1
+                    acc = (acc + (x if odd else 0)) >> 1
+                    bits |= odd << step
+                self.mem[f["src_c"]] = bits
+            elif op == "LOWMUL":
+                self.mem[f["src_c"]] = self.mem[f["src_a"]] * self.mem[f["src_b"]] & MASK64
             else:
                 raise ValueError(op)
             return
@@ -243,6 +256,15 @@ class Engine:
             elif op == "ZERO_IF":
                 if self.flag == (f["imm"] & 1):
                     self.zero = True
+            elif op == "INVALID_IF":
+                if self.flag == (f["imm"] & 1):
+                    self.invalid = True
+            elif op == "REJECT_IF":
+                if self.flag == (f["imm"] & 1):
+                    self.rejected = True
+            elif op == "JMP_IF":
+                if self.flag == (f["imm"] & 1):
+                    pc = f["target"]
             else:
                 raise ValueError(op)
 
