@@ -434,9 +434,9 @@ Implemented programs: ECDSA_SIGN on P-256 and KEY_LOAD of P-256 keys. Every
 other opcode and size pair passes decode and then completes
 ``NOT_SUPPORTED`` without using an engine.
 
-The engine also holds the RSA_PUBLIC programs at all three RSA sizes and the
-RSA_CRT_SIGN programs at 2,048 and 3,072 bits. The dispatcher does not stage
-them yet, so these pairs still complete ``NOT_SUPPORTED``.
+The engine also holds the RSA_PUBLIC, RSA_CRT_SIGN and KEY_LOAD programs at
+all three RSA sizes. The dispatcher does not stage them yet, so these pairs
+still complete ``NOT_SUPPORTED``.
 
 ECDSA sign
 ~~~~~~~~~~
@@ -485,10 +485,18 @@ RSA key material
 A KEY_LOAD at an RSA size takes the input buffer as N (L bytes), e (4 bytes),
 then p, q, d_p, d_q and q_inv (L/2 bytes each), 7L/2 + 4 bytes in all. The
 load program computes R^2 mod p, q and N and the three values n' = -x^-1 mod
-2^64, and checks p*q = N and q_inv*q = 1 mod p by public compares. A key that
-fails a check ends INVALID_INPUT and the slot stays empty. The KEY_LOAD program
-for RSA is not implemented yet. Its n' values need a 64-bit inverse, and no
-engine unit writes an integer product back to the context today.
+2^64, and checks the key by public compares. The key is refused unless all of
+these hold:
+
+- p and q are odd and their top words (word h - 1) are not zero.
+- The top word of N (word s - 1) is not zero, so N may be up to 64 bits short.
+- p*q = N modulo 2^64 and modulo N. With the checks above this leaves p*q = N.
+- q_inv*q = 1 mod p.
+
+A refused key ends INVALID_INPUT and the slot stays empty. The program takes
+its full length whether the key is taken or refused. The dispatcher does not
+check d_p and d_q, and a wrong one is caught by the fault check of every
+signature made with the key.
 
 The slot holds the key as 64-bit words, least significant word first, with
 h = L/16 words for a value modulo p or q and s = L/8 for one modulo N:
@@ -538,45 +546,64 @@ RSA context map
 
 Before an RSA job starts, the dispatcher places its operands in the context at
 the word addresses below. Every value of h or s words is followed by one zero
-word, so a field at RSA-4096 takes h + 1 or s + 1 words. RSA_PUBLIC uses m, N,
-e and n' of N only. The result is written over m, s words, and only then
-unloaded.
+word, so a field at RSA-4096 takes h + 1 or s + 1 words. RSA_PUBLIC uses m, N
+and e only, and RSA_CRT_SIGN all of them. The result is written over m, s
+words, and only then unloaded.
+
+KEY_LOAD at an RSA size uses the same map. The dispatcher stages N, e, p, q,
+q_inv, d_p and d_q, and the program writes the other fields of the key (n' of
+p, q and N, and the three R^2 values). When the program ends OK, every field of
+the slot is at its address below, and the dispatcher copies the slot from
+there. Every word the program writes outside the map lies between addresses
+344 and 863.
 
 .. list-table:: RSA staging addresses (64-bit words)
    :header-rows: 1
 
    * - Address
      - Content
+     - At KEY_LOAD
    * - 0
      - m, then the result
+     - unused
    * - 72
      - N
+     - staged
    * - 144
      - e
+     - staged
    * - 146, 147
      - w0, w1
+     - unused
    * - 148, 149, 150
      - n' of p, q and N
+     - written by the program
    * - 152
      - p
+     - staged
    * - 192
      - q
+     - staged
    * - 232
      - q_inv
+     - staged
    * - 272
      - R^2 mod N
+     - written by the program
    * - 864
      - d_p
+     - staged
    * - 904
      - d_q
+     - staged
    * - 944
      - R^2 mod p
+     - written by the program
    * - 984
      - R^2 mod q
+     - written by the program
 
-RSA_PUBLIC computes R mod N and R^2 mod N itself. Its n' of N must still be
-staged, because the engine has no 64-bit integer product that writes back to
-the context.
+RSA_PUBLIC computes n' of N, R mod N and R^2 mod N itself.
 
 Range checks
 ~~~~~~~~~~~~

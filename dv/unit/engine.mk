@@ -23,6 +23,10 @@ UCODE_SOURCES += rtl/ucode/rsa2048_public.py
 UCODE_SOURCES += rtl/ucode/rsa3072_sign.py
 UCODE_SOURCES += rtl/ucode/rsa3072_public.py
 UCODE_SOURCES += rtl/ucode/rsa4096_public.py
+UCODE_SOURCES += rtl/ucode/rsa4096_sign.py
+UCODE_SOURCES += rtl/ucode/rsa2048_key_load.py
+UCODE_SOURCES += rtl/ucode/rsa3072_key_load.py
+UCODE_SOURCES += rtl/ucode/rsa4096_key_load.py
 
 # Regenerate the shipped constant and microcode packages from their sources
 ucode:
@@ -31,8 +35,8 @@ ucode:
 	verible-verilog-format --inplace rtl/pkg/msl_curve_pkg.sv
 	verible-verilog-format --inplace rtl/pkg/msl_ucode_pkg.sv
 
-# RSA programs on Python integers, keys from the cryptography package. The RSA-4096
-# signature is modelled too, although its length does not fit the remaining count.
+# RSA programs on Python integers, keys from seeded primes, with KEY_LOAD checked against
+# the slot constants and followed by a signature from the constants it left
 test-ucode-model-rsa:
 	@mkdir -p $(ENGINE_BUILD)
 	@BUILD=$(BUILD) scripts/run_test.sh $@ \

@@ -32,7 +32,7 @@ test-engine-rsa-long:
 	@BUILD=$(BUILD) scripts/run_test.sh $@ bash -c 'set -o pipefail && \
 	  $(MAKE) --no-print-directory engine-rsa-sim && \
 	  python3 dv/unit/engine_rsa/gen_rsa_cases.py --seed $(ENGINE_RSA_SEED) \
-	    --keys $(ENGINE_RSA_LONG_KEYS) --out $(ENGINE_RSA_DIR)/long_cases.txt && \
+	    --keys $(ENGINE_RSA_LONG_KEYS) --sizes 2048,3072,4096 --light-sizes "" --out $(ENGINE_RSA_DIR)/long_cases.txt && \
 	  $(ENGINE_RSA_DIR)/sim/msl_engine_rsa_tb +cases=$(ENGINE_RSA_DIR)/long_cases.txt \
 	    +signatures=$(ENGINE_RSA_DIR)/long_signatures.txt | tee $(ENGINE_RSA_DIR)/long.log && \
 	  python3 dv/unit/engine_rsa/gen_rsa_cases.py --check $(ENGINE_RSA_DIR)/long_signatures.txt \

@@ -3,7 +3,7 @@
 import rsa_common
 
 PROGRAM = ("RSA_CRT_SIGN", "RSA4096")
-LENGTH = 1450000  # beyond the remaining count, so the program is not in the ROM
+LENGTH = 1577500
 FIRST_SLOT = 0
 
 

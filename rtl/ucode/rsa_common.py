@@ -72,6 +72,17 @@ def mont_one(asm, dst, one, words, mod):
         asm.as_("DBL", dst=dst, a=dst, words=words, mod=mod)
 
 
+def mont_one_loop(asm, pairs, one, words, label):
+    """dst = R mod its cache entry for every (dst, mod) pair, the 66 doublings in a loop."""
+    for dst, _ in pairs:
+        power_of_word(asm, dst, one, words, words - 1)
+    asm.ctl("SETC", counter=1, imm=66)
+    asm.label(label)
+    for dst, mod in pairs:
+        asm.as_("DBL", dst=dst, a=dst, words=words, mod=mod)
+    asm.ctl("LOOP", label, counter=1)
+
+
 def r_squared(asm, dst, mont, words, mod):
     """dst = R^2 mod the modulus in [0, N), from mont = R mod N.
 
@@ -204,7 +215,7 @@ def public_power(asm, regs, table, zero, s, mod):
 
 
 def public_program(asm, bits):
-    """m^e mod N for RSA_PUBLIC, with N and n' staged and R mod N and R^2 mod N made here."""
+    """m^e mod N for RSA_PUBLIC, with N staged and n', R mod N and R^2 mod N made here."""
     s = words_of(bits)
     vw = s + 1
     regs = Regs(asm, TABLE_BASE, 1024, vw)
@@ -213,6 +224,7 @@ def public_program(asm, bits):
     zero = fixed.take("zero")
     load_one(asm, one, s)
     asm.as_("LDZ", dst=zero, words=s)
+    asm.sc("NINV", k=N_BASE, m=NINV_N)
     asm.mul("LDMOD", a=N_BASE, b=NINV_N, words=s, mod=MOD_A)
     asm.ctl("SYNC")
 
@@ -384,4 +396,117 @@ def crt_sign(asm, bits, interleaved):
     # RESULT, zeros when the check failed
     asm.ctl("SYNC")
     asm.as_("COPY", dst=OUT_BASE, a=sig, b=zero_n, words=s, guard=1)
+    asm.ctl("END")
+
+
+def word_register(asm, regs, name):
+    """A one-word value with a zero word above it, for public compares of single words."""
+    reg = regs.take(name)
+    asm.as_("LDZ", dst=reg, words=1)
+    return reg
+
+
+def refuse_unless_equal(asm, first, second, words, leave=None):
+    """INVALID_INPUT unless the two values are equal, and a jump to leave if given."""
+    for a, b in ((first, second), (second, first)):
+        asm.as_("CMP", a=a, b=b, words=words)
+        asm.ctl("INVALID_IF", imm=1)
+        if leave:
+            asm.ctl("JMP_IF", leave, imm=1)
+
+
+def key_load(asm, bits):
+    """KEY_LOAD: n' of p, q and N, R^2 mod p, q and N, and the key checks.
+
+    Every value ends at its RSA_CRT_SIGN staging address. The checks are p and q odd
+    with a nonzero top word, N at most 64 bits short, p q = N modulo 2^64 and modulo N,
+    and q_inv q = 1 mod p. Together they leave p q = N as the only product that passes.
+    A key that fails a word check skips the products, because a modulus that is even
+    or far too short would break the multiplier's operand bounds. The job still ends
+    at the program length.
+    """
+    s = words_of(bits)
+    h = s // 2
+    hv = h + 1
+    sv = s + 1
+
+    # WORD CHECKS
+    words = Regs(asm, WORK_BASE, WORK_BASE + 80, 8)
+    one_word = word_register(asm, words, "one_word")
+    asm.as_("LDC", dst=one_word, imm=C_ONE, words=1)
+    zero_word = word_register(asm, words, "zero_word")
+    ones = word_register(asm, words, "ones")
+    low = word_register(asm, words, "low")
+    n_low = word_register(asm, words, "n_low")
+    odd_p = word_register(asm, words, "odd_p")
+    odd_q = word_register(asm, words, "odd_q")
+    tops = [word_register(asm, words, name) for name in ("p_top", "q_top", "n_top")]
+    asm.sc("NINV", k=P_BASE, m=NINV_P)
+    asm.sc("NINV", k=Q_BASE, m=NINV_Q)
+    asm.sc("NINV", k=N_BASE, m=NINV_N)
+    asm.sc("NINV", k=one_word, m=ones)
+    asm.sc("LOWMUL", k=P_BASE, r=NINV_P, m=odd_p)
+    asm.sc("LOWMUL", k=Q_BASE, r=NINV_Q, m=odd_q)
+    asm.sc("LOWMUL", k=P_BASE, r=Q_BASE, m=low)
+    asm.sc("LOWMUL", k=N_BASE, r=one_word, m=n_low)
+    for top, src in zip(tops, (P_BASE + h - 1, Q_BASE + h - 1, N_BASE + s - 1)):
+        asm.sc("LOWMUL", k=src, r=one_word, m=top)
+
+    # x n' = -1 holds for odd x only
+    for odd in (odd_p, odd_q):
+        asm.as_("CMP", a=odd, b=ones, words=1)
+        asm.ctl("INVALID_IF", imm=1)
+        asm.ctl("JMP_IF", "refused", imm=1)
+    for top in tops:
+        asm.as_("CMP", a=zero_word, b=top, words=1)
+        asm.ctl("INVALID_IF", imm=0)
+        asm.ctl("JMP_IF", "refused", imm=0)
+    refuse_unless_equal(asm, low, n_low, 1, leave="refused")
+
+    # R^2 MOD p AND q
+    half = Regs(asm, WORK_BASE + 80, DP_BASE, hv, align=8)
+    one = half.take("one")
+    mont_p = half.take("mont_p")
+    mont_q = half.take("mont_q")
+    check = half.take("check")
+    load_one(asm, one, h)
+    asm.mul("LDMOD", a=P_BASE, b=NINV_P, words=h, mod=MOD_A)
+    asm.mul("LDMOD", a=Q_BASE, b=NINV_Q, words=h, mod=MOD_B)
+    asm.ctl("SYNC")
+    mont_one_loop(asm, [(mont_p, MOD_A), (mont_q, MOD_B)], one, h, "mont_pq")
+    r_squared(asm, R2P_BASE, mont_p, h, MOD_A)
+    r_squared(asm, R2Q_BASE, mont_q, h, MOD_B)
+
+    # q_inv q = 1 mod p. q and q_inv are below 2^(64 h), so as A operands they keep
+    # the products below 2p whatever their values.
+    asm.mul("AB", dst=check, a=Q_BASE, b=R2P_BASE, words=h, mod=MOD_A)
+    asm.mul("AB", dst=check, a=QINV_BASE, b=check, words=h, mod=MOD_A)
+    asm.as_("CANON", dst=check, a=check, words=h, mod=MOD_A)
+    refuse_unless_equal(asm, check, one, h)
+
+    # R^2 MOD N
+    asm.ctl("SYNC")
+    asm.mul("LDMOD", a=N_BASE, b=NINV_N, words=s, mod=MOD_A)
+    asm.ctl("SYNC")
+    full = Regs(asm, WORK_BASE + 80, DP_BASE, sv, align=8)
+    one_n = full.take("one_n")
+    mont_n = full.take("mont_n")
+    p_ext = full.take("p_ext")
+    q_ext = full.take("q_ext")
+    product = full.take("product")
+    load_one(asm, one_n, s)
+    mont_one_loop(asm, [(mont_n, MOD_A)], one_n, s, "mont_n")
+    r_squared(asm, R2N_BASE, mont_n, s, MOD_A)
+
+    # p q = 0 mod N, from p q R^-1 in [0, N)
+    for dst, src in ((p_ext, P_BASE), (q_ext, Q_BASE)):
+        asm.as_("LDZ", dst=dst, words=s)
+        asm.as_("COPY", dst=dst, a=src, words=h - 1)
+    asm.mul("AB", dst=product, a=p_ext, b=q_ext, words=s, mod=MOD_A)
+    asm.as_("CANON", dst=product, a=product, words=s, mod=MOD_A)
+    zero_n = p_ext
+    asm.as_("LDZ", dst=zero_n, words=s)
+    asm.as_("CMP", a=zero_n, b=product, words=s)
+    asm.ctl("INVALID_IF", imm=1)
+    asm.label("refused")
     asm.ctl("END")

@@ -27,7 +27,7 @@ SIZES = (2048, 3072, 4096)
 
 def sources():
     return [os.path.join(ROOT, "rtl", "ucode", f"rsa{bits}_{kind}.py")
-            for bits in SIZES for kind in ("public", "sign")]
+            for bits in SIZES for kind in ("public", "sign", "key_load")]
 
 
 def ninv(n):
@@ -69,6 +69,32 @@ def sign_fields(key, m, r_p, r_q):
         rc.NINV_Q: ninv(key.q), rc.NINV_N: ninv(key.n)}
 
 
+def key_fields(key, n=None, qinv=None):
+    """KEY_LOAD staging: N, e, p, q, d_p, d_q and q_inv, with n and q_inv overridable."""
+    s = key.bits // 64
+    h = s // 2
+    return [
+        (rc.N_BASE, key.n if n is None else n, s), (rc.E_BASE, key.e, 1), (rc.P_BASE, key.p, h),
+        (rc.Q_BASE, key.q, h), (rc.DP_BASE, key.dp, h), (rc.DQ_BASE, key.dq, h),
+        (rc.QINV_BASE, key.qinv if qinv is None else qinv, h),
+    ], {}
+
+
+def key_load_check(engine, key):
+    """Why the constants left by KEY_LOAD differ from the slot's, or an empty string."""
+    s = key.bits // 64
+    h = s // 2
+    rp = 1 << (64 * h + 2)
+    rn = 1 << (64 * s + 2)
+    want = [("R^2 mod p", rc.R2P_BASE, h, rp * rp % key.p), ("R^2 mod q", rc.R2Q_BASE, h, rp * rp % key.q),
+            ("R^2 mod N", rc.R2N_BASE, s, rn * rn % key.n), ("n' of p", rc.NINV_P, 0, ninv(key.p)),
+            ("n' of q", rc.NINV_Q, 0, ninv(key.q)), ("n' of N", rc.NINV_N, 0, ninv(key.n))]
+    for name, addr, words, value in want:
+        if engine.read(addr, words + 1) != value:
+            return f"{name} is {engine.read(addr, words + 1):x}"
+    return ""
+
+
 def run(code, prog, fields, words):
     engine = model.Engine(code)
     stage(engine, fields[0])
@@ -106,6 +132,47 @@ def main():
         s = bits // 64
         sign = progs[f"RSA_CRT_SIGN_RSA{bits}"]
         public = progs[f"RSA_PUBLIC_RSA{bits}"]
+        load = progs[f"KEY_LOAD_RSA{bits}"]
+
+        # KEY LOAD, then a signature from the constants it left in the context
+        good = [("rand", make_key(bits, rng)),
+                ("short_p_below_q", make_key(bits, rng, short=True, p_below_q=True))]
+        for name, key in good:
+            label = f"rsa{bits}_{name}_key_load"
+            try:
+                engine = run(code, load, key_fields(key), s)
+                why = key_load_check(engine, key)
+                report(label, not engine.invalid and not engine.fault and not why,
+                       why or f"invalid={engine.invalid} fault={engine.fault}")
+                if name != "short_p_below_q":
+                    continue
+                m = rng.randrange(key.n)
+                engine.write(rc.M_BASE, s + 1, m)
+                engine.mem[rc.ENT_BASE] = rng.getrandbits(64)
+                engine.mem[rc.ENT_BASE + 1] = rng.getrandbits(64)
+                engine.run(sign["entry"], limit=10_000_000)
+                got = engine.read(rc.OUT_BASE, s + 1)
+                want = pow(m, pow(key.e, -1, (key.p - 1) * (key.q - 1)), key.n)
+                report(f"{label}_then_sign", got == want and not engine.fault, f"got {got:x}")
+            except model.ModelError as error:
+                report(label, False, str(error))
+        key = make_key(bits, rng)
+        bad = [("n_plus_2", key_fields(key, n=key.n + 2)),
+               ("n_plus_2_pow_64", key_fields(key, n=key.n + (1 << 64))),
+               ("qinv_plus_1", key_fields(key, qinv=key.qinv + 1))]
+        fields, _ = key_fields(key, n=(key.p + 1) * key.q)
+        fields[2] = (rc.P_BASE, key.p + 1, s // 2)
+        bad.append(("p_even", (fields, {})))
+        fields, _ = key_fields(key, n=key.p * 3)
+        fields[3] = (rc.Q_BASE, 3, s // 2)
+        bad.append(("n_short", (fields, {})))
+        for name, fields in bad:
+            label = f"rsa{bits}_{name}_key_load_refused"
+            try:
+                engine = run(code, load, fields, s)
+                report(label, engine.invalid, "the key was taken")
+            except model.ModelError as error:
+                report(label, False, str(error))
         cases = []
         for index in range(args.keys):
             key = make_key(bits, rng)
@@ -144,7 +211,7 @@ def main():
                 report(f"{label}_sign_fault", ok, f"fault={engine.fault} got {got:x}")
             try:
                 pub_fields = ([(rc.M_BASE, m, s), (rc.N_BASE, key.n, s), (rc.E_BASE, key.e, 1)],
-                              {rc.NINV_N: ninv(key.n)})
+                              {})
                 engine = run(code, public, pub_fields, s)
                 got = engine.read(rc.OUT_BASE, s + 1)
                 report(f"{label}_public", got == pow(m, key.e, key.n), f"got {got:x}")

@@ -33,7 +33,12 @@ def pkcs1(message, nbytes):
     return int.from_bytes(block, "big")
 
 
-def job_line(name, bits, kind, key, m, r_p, r_q, message=b"", status="ok", dp=None):
+FIELDS = ["m", "n", "e", "p", "q", "dp", "dq", "qinv", "d", "r2p", "r2q", "r2n", "ninv_p", "ninv_q",
+          "ninv_n", "r_p", "r_q"]
+
+
+def job_line(name, bits, kind, key, m, r_p, r_q, message=b"", status="ok", dp=None, staged=None):
+    """One bench job; staged replaces fields of the key material as the bench stages them."""
     p, q, e = key["p"], key["q"], key["e"]
     n = p * q
     d = pow(e, -1, (p - 1) * (q - 1))
@@ -45,6 +50,8 @@ def job_line(name, bits, kind, key, m, r_p, r_q, message=b"", status="ok", dp=No
     rn = 1 << (64 * s + 2)
     fields = [m, n, e, p, q, dp, dq, pow(q, -1, p), d, rp * rp % p, rp * rp % q, rn * rn % n,
               ninv(p), ninv(q), ninv(n), r_p, r_q]
+    for field, value in (staged or {}).items():
+        fields[FIELDS.index(field)] = value
     text = " ".join(f"{v:x}" for v in fields)
     return f"{name} {bits} {kind} {status} {message.hex() or '-'} {text}"
 
@@ -54,7 +61,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--keys", type=int, default=3, help="random keys per size")
     parser.add_argument("--sizes", default="2048,3072")
-    parser.add_argument("--public-sizes", default="4096", help="sizes with RSA_PUBLIC jobs only")
+    parser.add_argument("--light-sizes", default="4096",
+                        help="sizes with one key of every job kind and no edge values")
     parser.add_argument("--out")
     parser.add_argument("--check", help="signature file to verify")
     parser.add_argument("--min-count", type=int, default=1)
@@ -63,15 +71,16 @@ def main():
         return check(args.check, args.min_count)
     rng = random.Random(args.seed)
     lines = []
-    for bits in (int(x) for x in args.public_sizes.split(",") if x):
-        for index in range(args.keys):
-            key = make_key(bits, rng)
-            lines.append(job_line(f"rsa{bits}_key{index}", bits, "public", key,
-                                  rng.randrange(key["p"] * key["q"]), 0, 0))
+    for bits in (int(x) for x in args.light_sizes.split(",") if x):
         key = make_key(bits, rng)
+        message = rng.getrandbits(128).to_bytes(16, "big")
+        m = pkcs1(message, bits // 8)
+        lines.append(job_line(f"rsa{bits}_key0", bits, "loaded_sign", key, m, rng.getrandbits(64),
+                              rng.getrandbits(64), message))
         n = key["p"] * key["q"]
         for name, value in (("m_zero", 0), ("m_one", 1), ("m_n_less_1", n - 1)):
             lines.append(job_line(f"rsa{bits}_{name}", bits, "public", key, value, 0, 0))
+        lines += refused_loads(bits, key)
     for bits in (int(x) for x in args.sizes.split(",")):
         nbytes = bits // 8
         for index in range(args.keys):
@@ -80,6 +89,7 @@ def main():
             m = pkcs1(message, nbytes)
             r_p, r_q = rng.getrandbits(64), rng.getrandbits(64)
             lines.append(job_line(f"rsa{bits}_key{index}", bits, "sign", key, m, r_p, r_q, message))
+            lines.append(job_line(f"rsa{bits}_key{index}", bits, "key_load", key, 0, 0, 0))
             lines.append(job_line(f"rsa{bits}_key{index}", bits, "public", key,
                                   rng.randrange(key["p"] * key["q"]), 0, 0))
         if args.keys < 8:
@@ -107,9 +117,25 @@ def main():
                                   rng.getrandbits(64), message))
             lines.append(job_line(f"rsa{bits}_short_p_below_q", bits, "public", short,
                                   rng.randrange(short["p"] * short["q"]), 0, 0))
+            lines.append(job_line(f"rsa{bits}_short_p_below_q", bits, "loaded_sign", short,
+                                  pkcs1(message, nbytes), rng.getrandbits(64),
+                                  rng.getrandbits(64), message))
+            lines += refused_loads(bits, key)
     with open(args.out, "w", encoding="ascii") as handle:
         handle.write("\n".join(lines) + "\n")
     return 0
+
+
+def refused_loads(bits, key):
+    """KEY_LOAD jobs whose material fails one check each."""
+    p, q = key["p"], key["q"]
+    n = p * q
+    qinv = pow(q, -1, p)
+    bad = [("n_plus_2", {"n": n + 2}), ("n_plus_2_pow_64", {"n": n + (1 << 64)}),
+           ("qinv_plus_1", {"qinv": qinv + 1}), ("p_even", {"p": p + 1, "n": (p + 1) * q}),
+           ("q_three", {"q": 3, "n": 3 * p})]
+    return [job_line(f"rsa{bits}_{name}", bits, "key_load", key, 0, 0, 0, status="invalid",
+                     staged=staged) for name, staged in bad]
 
 
 def check(path, min_count):

@@ -144,45 +144,11 @@ module msl_engine_rsa_tb;
     end
   endfunction
 
-  task automatic run_job(input string name, input int bits, input string kind, input string status,
-                         input string message, input big_t f[RSA_FIELDS]);
-    int s = bits / 64;
-    int h = s / 2;
-    int cycles_zero;
+  // Start the program of op on the staged context and wait for done
+  task automatic launch(input opcode_e op, input int bits, output longint unsigned cycles,
+                        output eng_status_e status);
     longint unsigned start_cycle;
-    longint unsigned done_cycle;
-    eng_status_e want_status;
-    eng_status_e got_status;
-    words_q out;
-    big_t got;
-    big_t want;
-    big_bytes_t m_bytes;
-    big_bytes_t d_bytes;
-    big_bytes_t n_bytes;
-    big_bytes_t r_bytes;
-    string key;
-    bit timed_out = 0;
-
-    driver.zeroize(CTX, cycles_zero);
-    driver.write_words(CTX, M_BASE, field(f[F_M], s));
-    driver.write_words(CTX, N_BASE, field(f[F_N], s));
-    driver.write_words(CTX, E_BASE, field(f[F_E], 1));
-    driver.write_words(CTX, NINV_BASE + 2, '{f[F_NINV_N][63:0]});
-    if (kind == "sign") begin
-      driver.write_words(CTX, ENT_BASE, '{f[F_RP][63:0], f[F_RQ][63:0]});
-      driver.write_words(CTX, NINV_BASE, '{f[F_NINV_P][63:0], f[F_NINV_Q][63:0]});
-      driver.write_words(CTX, P_BASE, field(f[F_P], h));
-      driver.write_words(CTX, Q_BASE, field(f[F_Q], h));
-      driver.write_words(CTX, QINV_BASE, field(f[F_QINV], h));
-      driver.write_words(CTX, R2N_BASE, field(f[F_R2N], s));
-      driver.write_words(CTX, DP_BASE, field(f[F_DP], h));
-      driver.write_words(CTX, DQ_BASE, field(f[F_DQ], h));
-      driver.write_words(CTX, R2P_BASE, field(f[F_R2P], h));
-      driver.write_words(CTX, R2Q_BASE, field(f[F_R2Q], h));
-    end
-
-    // launch and wait, with a watchdog
-    eng.ctx_op[CTX] = (kind == "sign") ? OP_RSA_CRT_SIGN : OP_RSA_PUBLIC;
+    eng.ctx_op[CTX] = op;
     eng.ctx_size[CTX] = (bits == 2048) ? SZ_RSA2048 : (bits == 3072) ? SZ_RSA3072 : SZ_RSA4096;
     eng.ctx_ready[CTX] = 1'b1;
     start_cycle = tb.cycle;
@@ -197,30 +163,134 @@ module msl_engine_rsa_tb;
     while (eng.done !== 1'b1) begin
       @(negedge clk);
       if (tb.cycle - start_cycle > WATCHDOG) begin
-        timed_out = 1;
-        break;
+        $display("TEST rsa_watchdog FAIL no done within %0d cycles", WATCHDOG);
+        $finish;
       end
     end
-    if (timed_out) begin
-      verdict({name, "_", kind}, 0, $sformatf("no done within %0d cycles", WATCHDOG));
-      $display("TEST rsa_watchdog FAIL");
-      $finish;
-    end
-    done_cycle = tb.cycle;
-    got_status = eng.done_status;
+    cycles = tb.cycle - start_cycle;
+    status = eng.done_status;
     @(negedge clk);
+  endtask
+
+  function automatic big_t from_words(input words_q list, input int words);
+    big_t value = '0;
+    for (int w = 0; w < words; w++) value[64*w+:64] = list[w];
+    return value;
+  endfunction
+
+  // Cycle count of one job under its program and size
+  task automatic count(input string key, input longint unsigned cycles);
+    counts[key].push_back(cycles);
+    if (!slack_min.exists(key) || end_slack < slack_min[key]) slack_min[key] = end_slack;
+  endtask
+
+  // KEY_LOAD of the key material; OK leaves the slot constants at their staging addresses
+  task automatic key_load(input string name, input int bits, input string status,
+                          input big_t f[RSA_FIELDS], output bit loaded);
+    int s = bits / 64;
+    int h = s / 2;
+    longint unsigned cycles;
+    eng_status_e want_status;
+    eng_status_e got_status;
+    words_q out;
+    string wrong;
+
+    driver.write_words(CTX, N_BASE, field(f[F_N], s));
+    driver.write_words(CTX, E_BASE, field(f[F_E], 1));
+    driver.write_words(CTX, P_BASE, field(f[F_P], h));
+    driver.write_words(CTX, Q_BASE, field(f[F_Q], h));
+    driver.write_words(CTX, QINV_BASE, field(f[F_QINV], h));
+    driver.write_words(CTX, DP_BASE, field(f[F_DP], h));
+    driver.write_words(CTX, DQ_BASE, field(f[F_DQ], h));
+    launch(OP_KEY_LOAD, bits, cycles, got_status);
+    if ($test$plusargs("dump")) begin
+      driver.read_words(CTX, '0, CTX_WORDS, out);
+      foreach (out[w]) $display("CTX %0d %h", w, out[w]);
+    end
+    want_status = (status == "invalid") ? ENG_INVALID_INPUT : ENG_OK;
+    wrong = "";
+    if (want_status == ENG_OK) begin
+      driver.read_words(CTX, R2P_BASE, h + 1, out);
+      if (from_words(out, h) != f[F_R2P] || out[h] != 64'h0) wrong = {wrong, " R^2 mod p"};
+      driver.read_words(CTX, R2Q_BASE, h + 1, out);
+      if (from_words(out, h) != f[F_R2Q] || out[h] != 64'h0) wrong = {wrong, " R^2 mod q"};
+      driver.read_words(CTX, R2N_BASE, s + 1, out);
+      if (from_words(out, s) != f[F_R2N] || out[s] != 64'h0) wrong = {wrong, " R^2 mod N"};
+      driver.read_words(CTX, NINV_BASE, 3, out);
+      if (out[0] != f[F_NINV_P][63:0]) wrong = {wrong, " n' of p"};
+      if (out[1] != f[F_NINV_Q][63:0]) wrong = {wrong, " n' of q"};
+      if (out[2] != f[F_NINV_N][63:0]) wrong = {wrong, " n' of N"};
+      count($sformatf("key_load_%0d", bits), cycles);
+    end
+    verdict({name, "_key_load"}, got_status == want_status && wrong == "" && end_seen, $sformatf(
+            "status %s (want %s), wrong:%s, end seen %0d",
+            got_status.name(),
+            want_status.name(),
+            wrong == "" ? " none" : wrong,
+            end_seen
+            ));
+    $display("NOTE %s_key_load: %0d cycles, %0d left at END", name, cycles, end_slack);
+    loaded = (got_status == ENG_OK);
+  endtask
+
+  task automatic run_job(input string name, input int bits, input string kind, input string status,
+                         input string message, input big_t f[RSA_FIELDS]);
+    int s = bits / 64;
+    int h = s / 2;
+    int cycles_zero;
+    longint unsigned cycles;
+    eng_status_e want_status;
+    eng_status_e got_status;
+    words_q out;
+    big_t got;
+    big_t want;
+    big_bytes_t m_bytes;
+    big_bytes_t d_bytes;
+    big_bytes_t n_bytes;
+    big_bytes_t r_bytes;
+    bit sign;
+    bit loaded;
+
+    driver.zeroize(CTX, cycles_zero);
+    if (kind == "key_load") begin
+      key_load(name, bits, status, f, loaded);
+      return;
+    end
+
+    // A sign after a KEY_LOAD takes its constants from the context the load left
+    sign = (kind == "sign" || kind == "loaded_sign");
+    if (kind == "loaded_sign") begin
+      key_load(name, bits, "ok", f, loaded);
+      if (!loaded) return;
+    end
+    driver.write_words(CTX, M_BASE, field(f[F_M], s));
+    driver.write_words(CTX, N_BASE, field(f[F_N], s));
+    driver.write_words(CTX, E_BASE, field(f[F_E], 1));
+    if (sign) driver.write_words(CTX, ENT_BASE, '{f[F_RP][63:0], f[F_RQ][63:0]});
+    if (kind == "sign") begin
+      driver.write_words(CTX, NINV_BASE,
+                         '{f[F_NINV_P][63:0], f[F_NINV_Q][63:0], f[F_NINV_N][63:0]});
+      driver.write_words(CTX, P_BASE, field(f[F_P], h));
+      driver.write_words(CTX, Q_BASE, field(f[F_Q], h));
+      driver.write_words(CTX, QINV_BASE, field(f[F_QINV], h));
+      driver.write_words(CTX, R2N_BASE, field(f[F_R2N], s));
+      driver.write_words(CTX, DP_BASE, field(f[F_DP], h));
+      driver.write_words(CTX, DQ_BASE, field(f[F_DQ], h));
+      driver.write_words(CTX, R2P_BASE, field(f[F_R2P], h));
+      driver.write_words(CTX, R2Q_BASE, field(f[F_R2Q], h));
+    end
+    launch(sign ? OP_RSA_CRT_SIGN : OP_RSA_PUBLIC, bits, cycles, got_status);
     if ($test$plusargs("dump")) begin
       driver.read_words(CTX, '0, CTX_WORDS, out);
       foreach (out[w]) $display("CTX %0d %h", w, out[w]);
     end
     driver.read_words(CTX, OUT_BASE, s + 1, out);
-    got = '0;
-    for (int w = 0; w < s; w++) got[64*w+:64] = out[w];
+    got = from_words(out, s);
 
     // reference
     to_bytes(f[F_M], m_bytes);
     to_bytes(f[F_N], n_bytes);
-    to_bytes(kind == "sign" ? f[F_D] : f[F_E], d_bytes);
+    to_bytes(sign ? f[F_D] : f[F_E], d_bytes);
     if (msl_bn_mod_exp(r_bytes, m_bytes, d_bytes, n_bytes) != 0) begin
       verdict({name, "_", kind}, 0, "BN_mod_exp failed in the reference");
       return;
@@ -229,9 +299,7 @@ module msl_engine_rsa_tb;
     want_status = (status == "fault") ? ENG_FAULT : ENG_OK;
     if (want_status == ENG_FAULT) want = '0;
 
-    key = $sformatf("%s_%0d", kind, bits);
-    counts[key].push_back(done_cycle - start_cycle);
-    if (!slack_min.exists(key) || end_slack < slack_min[key]) slack_min[key] = end_slack;
+    count($sformatf("%s_%0d", sign ? string'("sign") : string'("public"), bits), cycles);
     verdict({name, "_", kind},
             got_status == want_status && got == want && out[s] == 64'h0 && end_seen, $sformatf(
             "status %s (want %s), result %s, guard word %h, end seen %0d",
@@ -241,9 +309,8 @@ module msl_engine_rsa_tb;
             out[s],
             end_seen
             ));
-    $display("NOTE %s_%s: %0d cycles, %0d left at END", name, kind, done_cycle - start_cycle,
-             end_slack);
-    if (kind == "sign" && status == "ok" && message != "-")
+    $display("NOTE %s_%s: %0d cycles, %0d left at END", name, kind, cycles, end_slack);
+    if (sign && status == "ok" && message != "-")
       $fdisplay(sig_fd, "%s %0h %0h %s %0h", name, f[F_N], f[F_E], message, got);
   endtask
 
