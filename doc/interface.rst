@@ -489,7 +489,7 @@ load program computes R^2 mod p, q and N and the three values n' = -x^-1 mod
 these hold:
 
 - p and q are odd and their top words (word h - 1) are not zero.
-- The top word of N (word s - 1) is not zero, so N may be up to 64 bits short.
+- The top word of N (word s - 1) is not zero, so N is at most 63 bits short.
 - p*q = N modulo 2^64 and modulo N. With the checks above this leaves p*q = N.
 - q_inv*q = 1 mod p.
 

@@ -419,7 +419,7 @@ def key_load(asm, bits):
     """KEY_LOAD: n' of p, q and N, R^2 mod p, q and N, and the key checks.
 
     Every value ends at its RSA_CRT_SIGN staging address. The checks are p and q odd
-    with a nonzero top word, N at most 64 bits short, p q = N modulo 2^64 and modulo N,
+    with a nonzero top word, N at most 63 bits short, p q = N modulo 2^64 and modulo N,
     and q_inv q = 1 mod p. Together they leave p q = N as the only product that passes.
     A key that fails a word check skips the products, because a modulus that is even
     or far too short would break the multiplier's operand bounds. The job still ends
