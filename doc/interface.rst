@@ -437,8 +437,8 @@ Implemented programs: a pair is supported when the engine's program table
 dispatcher stages every opcode and size above except KEY_LOAD at the RSA
 sizes. Any other pair ends ``NOT_SUPPORTED`` at decode without using an
 engine. The table holds ECDSA_SIGN on P-256, KEY_LOAD of P-256 and X25519
-keys, X25519, RSA_PUBLIC at all three RSA sizes and RSA_CRT_SIGN at 2,048 and
-3,072 bits.
+keys, X25519, and RSA_PUBLIC, RSA_CRT_SIGN and KEY_LOAD at all three RSA
+sizes.
 
 ECDSA sign
 ~~~~~~~~~~
@@ -549,12 +549,19 @@ RSA key material
 A KEY_LOAD at an RSA size takes the input buffer as N (L bytes), e (4 bytes),
 then p, q, d_p, d_q and q_inv (L/2 bytes each), 7L/2 + 4 bytes in all. The
 load program computes R^2 mod p, q and N and the three values n' = -x^-1 mod
-2^64, and checks p*q = N and q_inv*q = 1 mod p by public compares. A key that
-fails a check ends INVALID_INPUT and the slot stays empty. No other value is
+2^64, and checks the key by public compares. The key is refused unless all of
+these hold:
+
+- p and q are odd and their top words (word h - 1) are not zero.
+- The top word of N (word s - 1) is not zero, so N is at most 63 bits short.
+- p*q = N modulo 2^64 and modulo N. With the checks above this leaves p*q = N.
+- q_inv*q = 1 mod p.
+
+A refused key ends INVALID_INPUT and the slot stays empty. The program takes
+its full length whether the key is taken or refused. No other value is
 checked, so a wrong d_p, d_q or e loads and shows only as a FAULT of the sign's
-verify-after-sign check. The KEY_LOAD program for RSA is not implemented yet,
-and the dispatcher does not stage KEY_LOAD at the RSA sizes (the slot would be
-written from the context after the program), so these pairs end NOT_SUPPORTED.
+verify-after-sign check. The dispatcher does not stage KEY_LOAD at the RSA
+sizes yet, so these pairs end NOT_SUPPORTED.
 
 The slot holds the key as 64-bit words, least significant word first, with
 h = L/16 words for a value modulo p or q and s = L/8 for one modulo N:
@@ -610,37 +617,57 @@ and e from its input. RSA_CRT_SIGN copies the whole slot to these addresses
 m is checked against the slot's N, and then takes w0 and w1. The result is
 written over m, s words, and only then unloaded.
 
+KEY_LOAD at an RSA size uses the same map. The dispatcher stages N, e, p, q,
+q_inv, d_p and d_q, and the program writes the other fields of the key (n' of
+p, q and N, and the three R^2 values). When the program ends OK, every field of
+the slot is at its address below, and the slot is copied from there. Every
+word the program writes outside the map lies between addresses 344 and 863.
+
 .. list-table:: RSA staging addresses (64-bit words)
    :header-rows: 1
 
    * - Address
      - Content
+     - At KEY_LOAD
    * - 0
      - m, then the result
+     - unused
    * - 72
      - N
+     - staged
    * - 144
      - e
+     - staged
    * - 146, 147
      - w0, w1
+     - unused
    * - 148, 149, 150
      - n' of p, q and N
+     - written by the program
    * - 152
      - p
+     - staged
    * - 192
      - q
+     - staged
    * - 232
      - q_inv
+     - staged
    * - 272
      - R^2 mod N
+     - written by the program
    * - 864
      - d_p
+     - staged
    * - 904
      - d_q
+     - staged
    * - 944
      - R^2 mod p
+     - written by the program
    * - 984
      - R^2 mod q
+     - written by the program
 
 RSA_PUBLIC computes n' of N, R mod N and R^2 mod N itself, so none of them
 is staged for it.
