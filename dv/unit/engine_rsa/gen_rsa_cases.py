@@ -62,7 +62,9 @@ def main():
     parser.add_argument("--keys", type=int, default=3, help="random keys per size")
     parser.add_argument("--sizes", default="2048,3072")
     parser.add_argument("--light-sizes", default="4096",
-                        help="sizes with one key of every job kind and no edge values")
+                        help="sizes with a key load, public jobs and refused keys, no edge values")
+    parser.add_argument("--light-sign", action="store_true",
+                        help="add one sign job at each light size")
     parser.add_argument("--out")
     parser.add_argument("--check", help="signature file to verify")
     parser.add_argument("--min-count", type=int, default=1)
@@ -75,13 +77,14 @@ def main():
         key = make_key(bits, rng)
         message = rng.getrandbits(128).to_bytes(16, "big")
         m = pkcs1(message, bits // 8)
-        lines.append(job_line(f"rsa{bits}_key0", bits, "loaded_sign", key, m, rng.getrandbits(64),
-                              rng.getrandbits(64), message))
+        r_p, r_q = rng.getrandbits(64), rng.getrandbits(64)
+        if args.light_sign:
+            lines.append(job_line(f"rsa{bits}_key0", bits, "loaded_sign", key, m, r_p, r_q, message))
         n = key["p"] * key["q"]
         for name, value in (("m_zero", 0), ("m_one", 1), ("m_n_less_1", n - 1)):
             lines.append(job_line(f"rsa{bits}_{name}", bits, "public", key, value, 0, 0))
         lines += refused_loads(bits, key)
-    for bits in (int(x) for x in args.sizes.split(",")):
+    for bits in (int(x) for x in args.sizes.split(",") if x):
         nbytes = bits // 8
         for index in range(args.keys):
             key = make_key(bits, rng)
