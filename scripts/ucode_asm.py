@@ -3,7 +3,9 @@
 
 A program source is a Python file that defines PROGRAM (opcode and size names),
 LENGTH (cycles from start to done), FIRST_SLOT (first free register slot) and
-build(asm), which emits the program through the Asm methods below.
+build(asm), which emits the program through the Asm methods below. A source may
+instead list several programs that share its code in PROGRAMS, each with its
+entry label.
 """
 
 import argparse
@@ -21,6 +23,9 @@ import sys
 #   JMP, CALL, RET with a four-deep return stack
 #   FAULT_IF  wait for the compare in flight, set the fault status if flag == imm[0]
 #   ZERO_IF   the same for the zero-result status
+#   INVALID_IF, REJECT_IF  the same for the invalid-input and invalid-signature status
+#   JMP_IF    wait for the compare in flight, jump to target if flag == imm[0]; only
+#             for flags of public values
 # With index set, a unit instruction's imm is imm + counter (10 bits, wrapping).
 # With guard set, an add/subtract command reads src_b in place of src_a once the
 # status is no longer OK, which writes zeros where results would go.
@@ -31,7 +36,8 @@ CTX_WORDS = 1024
 
 KINDS = {"CTL": 0, "MUL": 1, "AS": 2, "SC": 3}
 CTL_OPS = {"NOP": 0, "END": 1, "JMP": 2, "CALL": 3, "RET": 4, "SETC": 5, "LOOP": 6,
-           "SYNC": 7, "FAULT_IF": 8, "ZERO_IF": 9}
+           "SYNC": 7, "FAULT_IF": 8, "ZERO_IF": 9, "INVALID_IF": 10, "REJECT_IF": 11,
+           "JMP_IF": 12}
 MUL_OPS = {"AB": 0, "ABPC": 1, "ABMC": 2, "LDMOD": 3, "CLEAR": 4}
 AS_OPS = {"ADD": 0, "SUB": 1, "DBL": 2, "COPY": 3, "LDZ": 4, "LDC": 5, "SEL": 6,
           "SCAN": 7, "CANON": 8, "CMP": 9, "CLEAR": 10}
@@ -77,11 +83,11 @@ class Instr:
         f = self.f
         if self.kind == "CTL":
             args = []
-            if self.op in ("JMP", "CALL", "LOOP"):
+            if self.op in ("JMP", "CALL", "LOOP", "JMP_IF"):
                 args.append(f"@{f['target']}")
             if self.op in ("SETC", "LOOP"):
                 args.append(f"c{f['counter']}")
-            if self.op in ("SETC", "FAULT_IF", "ZERO_IF"):
+            if self.op in ("SETC", "FAULT_IF", "ZERO_IF", "INVALID_IF", "REJECT_IF", "JMP_IF"):
                 args.append(str(f["imm"]))
             return f"{self.op} " + " ".join(args)
         text = f"{self.kind}.{self.op} d={f['dst']} a={f['src_a']} b={f['src_b']}"
@@ -351,7 +357,7 @@ class Timing:
             if op == "END":
                 self.sync()
                 return self.now + 6
-            if op in ("SYNC", "FAULT_IF", "ZERO_IF"):
+            if op in ("SYNC", "FAULT_IF", "ZERO_IF", "INVALID_IF", "REJECT_IF", "JMP_IF"):
                 self.sync()
             elif op == "SETC":
                 counters[ins.f["counter"]] = ins.f["imm"]
@@ -452,6 +458,17 @@ def load_source(path):
     return module
 
 
+def entries(module):
+    """(opcode, size, length, entry label) of every program a source defines.
+
+    A source with one program gives PROGRAM and LENGTH and starts at its first
+    instruction. A source that shares code between programs lists PROGRAMS instead.
+    """
+    if hasattr(module, "PROGRAMS"):
+        return module.PROGRAMS
+    return [(module.PROGRAM[0], module.PROGRAM[1], module.LENGTH, None)]
+
+
 def assemble(sources):
     """Assemble every source into one ROM; return (code, programs)."""
     code = []
@@ -463,12 +480,13 @@ def assemble(sources):
         asm.resolve()
         base = len(code)
         for ins in asm.code:
-            if ins.kind == "CTL" and ins.op in ("JMP", "CALL", "LOOP"):
+            if ins.kind == "CTL" and ins.op in ("JMP", "CALL", "LOOP", "JMP_IF"):
                 ins.f["target"] += base
         code += asm.code
-        programs.append({"name": module.PROGRAM[0] + "_" + module.PROGRAM[1],
-                         "op": OPCODES[module.PROGRAM[0]], "size": SIZES[module.PROGRAM[1]],
-                         "entry": base, "length": module.LENGTH, "asm": asm})
+        for op, size, length, label in entries(module):
+            programs.append({"name": op + "_" + size, "op": OPCODES[op], "size": SIZES[size],
+                             "entry": base + (asm.labels[label] if label else 0), "base": base,
+                             "length": length, "asm": asm})
     assert len(code) <= (1 << PC_BITS), "microcode ROM full"
     return code, programs
 
@@ -480,7 +498,7 @@ def emit_labels(programs):
         asm = prog["asm"]
         for name, pc in sorted(asm.labels.items()):
             lines.append(f"  localparam int unsigned LABEL_{prog['name']}_{name.upper()} = "
-                         f"{prog['entry'] + pc};")
+                         f"{prog['base'] + pc};")
         for name, addr in sorted(asm.regs.items()):
             lines.append(f"  localparam int unsigned REG_{prog['name']}_{name.upper()} = {addr};")
     return lines
@@ -582,8 +600,8 @@ def main():
     with open(args.out, "w", encoding="ascii") as handle:
         handle.write(emit(code, programs, args.sources, args.labels))
     for prog in programs:
-        print(f"{prog['name']}: entry {prog['entry']}, {len(prog['asm'].code)} instructions",
-              file=sys.stderr)
+        print(f"{prog['name']}: entry {prog['entry']}, {len(prog['asm'].code)} instructions "
+              "in its source", file=sys.stderr)
 
 
 if __name__ == "__main__":

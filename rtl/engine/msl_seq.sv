@@ -69,6 +69,8 @@ module msl_seq
   logic pick_ctx;
   logic fault;
   logic zero;
+  logic invalid;  // input refused by the program
+  logic rejected;  // signature does not verify
   logic aborted;
   logic timed;  // a program runs, so its length is known
   logic [1:0] scrub_step;
@@ -218,6 +220,8 @@ module msl_seq
       remaining    <= '0;
       fault        <= 1'b0;
       zero         <= 1'b0;
+      invalid      <= 1'b0;
+      rejected     <= 1'b0;
       aborted      <= 1'b0;
       timed        <= 1'b0;
       fetch_enable <= 1'b0;
@@ -236,6 +240,8 @@ module msl_seq
             remaining    <= prog_found ? prog_length : '0;
             fault        <= ~prog_found;
             zero         <= 1'b0;
+            invalid      <= 1'b0;
+            rejected     <= 1'b0;
             aborted      <= 1'b0;
             timed        <= prog_found;
             fetch_enable <= prog_found;
@@ -252,6 +258,10 @@ module msl_seq
           end
           if (ctl_done && instr.op == 4'(CTL_FAULT_IF) && flag_value == instr.imm[0]) fault <= 1'b1;
           if (ctl_done && instr.op == 4'(CTL_ZERO_IF) && flag_value == instr.imm[0]) zero <= 1'b1;
+          if (ctl_done && instr.op == 4'(CTL_INVALID_IF) && flag_value == instr.imm[0])
+            invalid <= 1'b1;
+          if (ctl_done && instr.op == 4'(CTL_REJECT_IF) && flag_value == instr.imm[0])
+            rejected <= 1'b1;
         end
         JOB_ABORT: begin
           state <= JOB_SCRUB;
@@ -269,6 +279,8 @@ module msl_seq
             remaining <= '0;
             if (aborted || abort) done_status <= ENG_ABORTED;
             else if (fault) done_status <= ENG_FAULT;
+            else if (invalid) done_status <= ENG_INVALID_INPUT;
+            else if (rejected) done_status <= ENG_SIG_INVALID;
             else if (zero) done_status <= ENG_ZERO_RESULT;
             else done_status <= ENG_OK;
           end
@@ -369,8 +381,8 @@ module msl_seq
   end
 
   assign instr = decoded.instr;
-  assign imm   = instr.imm + (instr.index ? counter[instr.counter] : 10'd0);
-  assign src_a = (instr.guard && (fault || zero)) ? instr.src_b : instr.src_a;
+  assign imm = instr.imm + (instr.index ? counter[instr.counter] : 10'd0);
+  assign src_a = (instr.guard && (fault || zero || invalid || rejected)) ? instr.src_b : instr.src_a;
 
   always_comb begin
     case (issue_kind)
@@ -457,7 +469,11 @@ module msl_seq
     if (decode_valid && instr.kind == UC_CTL && state == JOB_RUN && !abort) begin
       case (uc_ctl_e'(instr.op))
         CTL_END, CTL_SYNC: ctl_done = all_idle && units_idle;
-        CTL_FAULT_IF, CTL_ZERO_IF: ctl_done = !flag_pending;
+        CTL_FAULT_IF, CTL_ZERO_IF, CTL_INVALID_IF, CTL_REJECT_IF: ctl_done = !flag_pending;
+        CTL_JMP_IF: begin
+          ctl_done = !flag_pending;
+          redirect = !flag_pending && (flag_value == instr.imm[0]);
+        end
         CTL_JMP, CTL_CALL: begin
           ctl_done = 1'b1;
           redirect = 1'b1;
