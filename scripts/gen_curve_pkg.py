@@ -117,6 +117,7 @@ def p256_constants():
         ("C_FOLD_M", fold_mod, "2^320 - 1, exact 320-bit products"),
         ("C_FOLD_NINV", word_ninv(fold_mod), ""),
         ("C_P256_FOLD_DR", delta * fold_r % fold_mod, "(2^256 - (n - 1)) R mod (2^320 - 1)"),
+        ("C_P256_P_MINUS_N", p - n, "p - n, bound of the second verify compare"),
     ]
     return constants
 

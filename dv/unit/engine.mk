@@ -18,6 +18,8 @@ TESTS += test-ucode-model test-ucode-model-rsa test-seq
 # Programs of the shipped ROM, in ROM order
 UCODE_SOURCES := rtl/ucode/p256_sign.py
 UCODE_SOURCES += rtl/ucode/p256_key_load.py
+UCODE_SOURCES += rtl/ucode/p256_verify.py
+UCODE_SOURCES += rtl/ucode/p256_ecdh.py
 UCODE_SOURCES += rtl/ucode/rsa2048_sign.py
 UCODE_SOURCES += rtl/ucode/rsa2048_public.py
 UCODE_SOURCES += rtl/ucode/rsa3072_sign.py

@@ -3,7 +3,8 @@
 
 It executes the assembled program with the unit semantics of the multiplier,
 the add/subtract unit and the scalar unit, checks every operand range the
-units rely on, and compares P-256 signatures with an independent computation.
+units rely on, and compares the P-256 programs' results with an independent
+affine computation.
 """
 
 import argparse
@@ -34,6 +35,8 @@ class Engine:
         self.flag = 0
         self.fault = False
         self.zero = False
+        self.invalid = False
+        self.rejected = False
         self.counters = [0] * 4
         self.stack = []
         self.steps = 0
@@ -119,7 +122,7 @@ class Engine:
             return
         if kind == "AS":
             src_a = f["src_a"]
-            if f["guard"] and (self.fault or self.zero):
+            if f["guard"] and (self.fault or self.zero or self.invalid or self.rejected):
                 src_a = f["src_b"]
             if op in ("ADD", "SUB", "DBL"):
                 n = self.modulus(f["mod_sel"], words)[0]
@@ -243,6 +246,15 @@ class Engine:
             elif op == "ZERO_IF":
                 if self.flag == (f["imm"] & 1):
                     self.zero = True
+            elif op == "INVALID_IF":
+                if self.flag == (f["imm"] & 1):
+                    self.invalid = True
+            elif op == "REJECT_IF":
+                if self.flag == (f["imm"] & 1):
+                    self.rejected = True
+            elif op == "JMP_IF":
+                if self.flag == (f["imm"] & 1):
+                    pc = f["target"]
             else:
                 raise ValueError(op)
 
@@ -284,8 +296,11 @@ def stage(engine, e, d, entropy):
         engine.mem[144 + i] = word
 
 
+EC_SOURCES = ["p256_sign.py", "p256_verify.py", "p256_ecdh.py"]
+
+
 def load_program(name):
-    sources = [os.path.join(ROOT, "rtl", "ucode", "p256_sign.py")]
+    sources = [os.path.join(ROOT, "rtl", "ucode", source) for source in EC_SOURCES]
     code, programs = ucode_asm.assemble(sources)
     prog = [p for p in programs if p["name"] == name][0]
     return code, prog
@@ -316,18 +331,245 @@ def edge_cases(rng):
     return cases
 
 
+# VERIFY
+P256_A = curve.P256_P - 3
+P256_G = (curve.P256_GX, curve.P256_GY)
+
+
+def p256_mul(k, point=P256_G):
+    return curve.affine_mul(curve.P256_P, P256_A, k % curve.P256_N, point)
+
+
+def p256_add(first, second):
+    return curve.affine_add(curve.P256_P, P256_A, first, second)
+
+
+def reference_verify(e, r, s, q):
+    """Status of a verification with affine arithmetic: OK, SIG_INVALID or INVALID_INPUT."""
+    p, n = curve.P256_P, curve.P256_N
+    x, y = q
+    if (y * y - (x ** 3 - 3 * x + curve.P256_B)) % p:
+        return "INVALID_INPUT"
+    w = pow(s, -1, n)
+    point = p256_add(p256_mul(e * w), p256_mul(r * w, q))
+    if point is None or point[0] % n != r:
+        return "SIG_INVALID"
+    return "OK"
+
+
+def verify_case(code, prog, e, r, s, q):
+    engine = Engine(code)
+    for k, value in enumerate((e, r, s, q[0], q[1])):
+        engine.write(16 * k, 4, value)
+    engine.run(prog["entry"])
+    if engine.fault:
+        return engine, "FAULT"
+    if engine.invalid:
+        return engine, "INVALID_INPUT"
+    if engine.rejected:
+        return engine, "SIG_INVALID"
+    return engine, "ZERO_RESULT" if engine.zero else "OK"
+
+
+def signature(rng, e, d, k=None):
+    n = curve.P256_N
+    k = k or rng.randrange(1, n)
+    r = p256_mul(k)[0] % n
+    return r, pow(k, -1, n) * (e + r * d) % n
+
+
+def verify_cases(rng, count):
+    """(name, e, r, s, Q) with the range checks of staging already met."""
+    p, n = curve.P256_P, curve.P256_N
+    cases = []
+    for index in range(count):
+        d = rng.randrange(1, n)
+        e = rng.getrandbits(256)
+        r, s = signature(rng, e, d)
+        cases.append((f"valid_{index}", e, r, s, p256_mul(d)))
+        cases.append((f"bad_e_{index}", e ^ 1, r, s, p256_mul(d)))
+    for name, d in (("d_1", 1), ("q_minus_g", n - 1), ("d_n_minus_2", n - 2),
+                    ("d_low_weight", 1 << 200), ("d_high_weight", (1 << 255) - 1)):
+        e = rng.getrandbits(256)
+        r, s = signature(rng, e, d)
+        cases.append((name, e, r, s, p256_mul(d)))
+    # u1 G + u2 Q at infinity: e = -r d mod n
+    d = rng.randrange(1, n)
+    r, s = rng.randrange(1, n), rng.randrange(1, n)
+    cases.append(("sum_at_infinity", (-r * d) % n, r, s, p256_mul(d)))
+    # signature scalars 1 and n - 1
+    for name, s in (("s_1", 1), ("s_n_minus_1", n - 1)):
+        d = rng.randrange(1, n)
+        k = rng.randrange(1, n)
+        r = p256_mul(k)[0] % n
+        e = (k * s - r * d) % n
+        cases.append((name, e, r, s, p256_mul(d)))
+    # x(R) in [n, p): accepted only through the second compare. Q is solved for from R.
+    x = n
+    while True:
+        rhs = (x ** 3 - 3 * x + curve.P256_B) % p
+        y = pow(rhs, (p + 1) // 4, p)
+        if y * y % p == rhs:
+            break
+        x += 1
+    point = (x, y)
+    r = x - n
+    e = rng.getrandbits(256)
+    s = rng.randrange(1, n)
+    w = pow(s, -1, n)
+    u1, u2 = e * w % n, r * w % n
+    q = p256_mul(pow(u2, -1, n), p256_add(point, p256_mul(n - u1)))
+    cases.append(("x_above_n", e, r, s, q))
+    # r >= p - n: only an unconditional (r + n) compare would accept it
+    d = rng.randrange(1, n)
+    while True:
+        k = rng.randrange(1, n)
+        x = p256_mul(k)[0]
+        r = x + p - n
+        if r < n:
+            break
+    e = rng.getrandbits(256)
+    s = pow(k, -1, n) * (e + r * d) % n
+    cases.append(("r_plus_n_crafted", e, r, s, p256_mul(d)))
+    # points off the curve
+    q = p256_mul(rng.randrange(1, n))
+    cases.append(("q_off_curve", e, r, s, (q[0], (q[1] + 1) % p)))
+    cases.append(("q_zero", e, r, s, (0, 0)))
+    return cases
+
+
+def run_verify(rng, count):
+    code, prog = load_program("ECDSA_VERIFY_P256")
+    failures = 0
+    for name, e, r, s, q in verify_cases(rng, count):
+        want = reference_verify(e, r, s, q)
+        try:
+            _, got = verify_case(code, prog, e, r, s, q)
+        except ModelError as error:
+            print(f"TEST model_verify_{name} FAIL {error}")
+            failures += 1
+            continue
+        if got != want:
+            print(f"TEST model_verify_{name} FAIL got {got} want {want}")
+            failures += 1
+        else:
+            print(f"TEST model_verify_{name} PASS ({got})")
+    return failures
+
+
+# KEY GENERATION AND ECDH
+def key_cases(rng, count):
+    """(name, d, blinding word): edge scalars, extreme weights and blinding words."""
+    n = curve.P256_N
+    cases = [("d_1", 1, rng.getrandbits(64)), ("d_n_minus_1", n - 1, MASK64),
+             ("d_n_minus_2", n - 2, 0), ("d_2", 2, MASK64),
+             ("d_low_weight", 1 << 255, rng.getrandbits(64)),
+             ("d_high_weight", (1 << 255) - 1, rng.getrandbits(64)),
+             ("d_alternating", int("55" * 32, 16), 0), ("blind_zero", rng.randrange(1, n), 0),
+             ("blind_ones", rng.randrange(1, n), MASK64)]
+    for index in range(count):
+        cases.append((f"random_{index}", rng.randrange(1, n), rng.getrandbits(64)))
+    return cases
+
+
+def run_keygen(rng, count):
+    code, prog = load_program("EC_KEYGEN_P256")
+    failures = 0
+    for name, d, blind in key_cases(rng, count):
+        engine = Engine(code)
+        engine.write(128, 4, d)
+        engine.mem[144] = blind
+        try:
+            engine.run(prog["entry"])
+        except ModelError as error:
+            print(f"TEST model_keygen_{name} FAIL {error}")
+            failures += 1
+            continue
+        got = (engine.read(160, 4), engine.read(176, 4))
+        want = p256_mul(d)
+        if engine.fault or engine.zero or got != want:
+            print(f"TEST model_keygen_{name} FAIL got {got[0]:x} {got[1]:x} fault {engine.fault}")
+            failures += 1
+        else:
+            print(f"TEST model_keygen_{name} PASS")
+    return failures
+
+
+def ecdh_cases(rng, count):
+    """(name, d, blinding word, P); d = 0 and d = n pass no staging check, they reach infinity."""
+    n, p = curve.P256_N, curve.P256_P
+    cases = [(name, d, blind, p256_mul(rng.randrange(1, n)))
+             for name, d, blind in key_cases(rng, count)]
+    cases.append(("p_is_g", rng.randrange(1, n), rng.getrandbits(64), P256_G))
+    cases.append(("p_is_minus_g", rng.randrange(1, n), MASK64, (P256_G[0], p - P256_G[1])))
+    cases.append(("infinity_d_0", 0, rng.getrandbits(64), p256_mul(rng.randrange(1, n))))
+    cases.append(("infinity_d_n", n, MASK64, p256_mul(rng.randrange(1, n))))
+    q = p256_mul(rng.randrange(1, n))
+    cases.append(("p_off_curve", rng.randrange(1, n), 0, (q[0], q[1] ^ 1)))
+    cases.append(("p_zero", rng.randrange(1, n), 0, (0, 0)))
+    return cases
+
+
+def reference_ecdh(d, point):
+    x, y = point
+    if (y * y - (x ** 3 - 3 * x + curve.P256_B)) % curve.P256_P:
+        return "INVALID_INPUT", 0
+    shared = p256_mul(d, point)
+    if shared is None:
+        return "ZERO_RESULT", 0
+    return "OK", shared[0]
+
+
+def run_ecdh(rng, count):
+    code, prog = load_program("ECDH_P256")
+    failures = 0
+    for name, d, blind, point in ecdh_cases(rng, count):
+        engine = Engine(code)
+        engine.write(0, 4, point[0])
+        engine.write(16, 4, point[1])
+        engine.write(128, 4, d)
+        engine.mem[144] = blind
+        try:
+            engine.run(prog["entry"])
+        except ModelError as error:
+            print(f"TEST model_ecdh_{name} FAIL {error}")
+            failures += 1
+            continue
+        status = ("FAULT" if engine.fault else "INVALID_INPUT" if engine.invalid
+                  else "ZERO_RESULT" if engine.zero else "OK")
+        got = (status, engine.read(160, 4))
+        want = reference_ecdh(d, point)
+        if got != want:
+            print(f"TEST model_ecdh_{name} FAIL got {got[0]} {got[1]:x} want {want[0]} {want[1]:x}")
+            failures += 1
+        else:
+            print(f"TEST model_ecdh_{name} PASS ({status})")
+    return failures
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--cases", type=int, default=8)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--key-cases", type=int, default=2,
+                        help="random keys for verify, key generation and ECDH")
+    parser.add_argument("--only", choices=("sign", "verify", "keygen", "ecdh"))
     args = parser.parse_args()
     rng = random.Random(args.seed)
+    failures = 0
+    if args.only in (None, "verify"):
+        failures += run_verify(random.Random(args.seed), args.key_cases)
+    if args.only in (None, "keygen"):
+        failures += run_keygen(random.Random(args.seed), args.key_cases)
+    if args.only in (None, "ecdh"):
+        failures += run_ecdh(random.Random(args.seed), args.key_cases)
+    if args.only not in (None, "sign"):
+        return 1 if failures else 0
     code, prog = load_program("ECDSA_SIGN_P256")
     cases = edge_cases(rng)
     for _ in range(args.cases):
         cases.append((rng.getrandbits(256), rng.randrange(1, curve.P256_N),
                       [rng.getrandbits(64) for _ in range(6)]))
-    failures = 0
     for index, (e, d, entropy) in enumerate(cases):
         name = f"model_sign_{index}"
         try:

@@ -23,7 +23,7 @@ def main():
     code, programs = ucode_asm.assemble(args.sources)
     for prog in programs:
         timing = Timing(code)
-        marks = {prog["entry"] + pc: name for name, pc in prog["asm"].labels.items()}
+        marks = {prog["base"] + pc: name for name, pc in prog["asm"].labels.items()}
         print(f"{prog['name']}: about {timing.run(prog['entry'], marks)} cycles")
 
 
