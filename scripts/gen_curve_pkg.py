@@ -122,12 +122,36 @@ def p256_constants():
     return constants
 
 
+def nist_constants(name, words, p, n, b, gx, gy):
+    """Montgomery-form values of a NIST curve for the programs built by rtl/ucode/ec_generic.py."""
+    r = mont_r(words)
+    return [
+        (f"C_{name}_P_NINV", word_ninv(p), "-p^-1 mod 2^64"),
+        (f"C_{name}_P_R", r % p, "R mod p, Montgomery one"),
+        (f"C_{name}_P_R2", r * r % p, "R^2 mod p"),
+        (f"C_{name}_B", b * r % p, "b, Montgomery form"),
+        (f"C_{name}_GX", gx * r % p, "G, Montgomery form"),
+        (f"C_{name}_GY", gy * r % p, ""),
+        (f"C_{name}_N_NINV", word_ninv(n), "-n^-1 mod 2^64"),
+        (f"C_{name}_N_R2", r * r % n, "R^2 mod n"),
+        (f"C_{name}_P_M2", p - 2, "p - 2, inversion exponent"),
+        (f"C_{name}_N_M2", n - 2, "n - 2, inversion exponent"),
+        (f"C_{name}_P_MINUS_N", p - n, "p - n, bound of the second verify compare"),
+    ]
+
+
 def p384_constants():
-    return []
+    return [
+        ("C_P384_P", P384_P, "field prime p"),
+        ("C_P384_N", P384_N, "group order n"),
+    ] + nist_constants("P384", 6, P384_P, P384_N, P384_B, P384_GX, P384_GY)
 
 
 def p521_constants():
-    return []
+    return [
+        ("C_P521_P", P521_P, "field prime p"),
+        ("C_P521_N", P521_N, "group order n"),
+    ] + nist_constants("P521", 9, P521_P, P521_N, P521_B, P521_GX, P521_GY)
 
 
 def x25519_constants():

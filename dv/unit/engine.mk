@@ -11,15 +11,18 @@ ENGINE_RTL := $(ENGINE_BUILD)/common.f -f rtl/lib/lib_chk.f -f rtl/engine/mmul.f
               $(addprefix -f ,$(wildcard rtl/engine/mmul_chk.f rtl/engine/datapath_chk.f)) \
               -f rtl/engine/engine_chk.f
 
-TESTS += test-ucode-model test-ucode-model-rsa test-seq
+TESTS += test-ucode-model test-ucode-model-nist test-ucode-model-rsa test-seq
 
-.PHONY: test-ucode-model test-ucode-model-rsa test-seq test-seq-refmul ucode
+.PHONY: test-ucode-model test-ucode-model-nist test-ucode-model-rsa test-seq test-seq-refmul ucode
 
 # Programs of the shipped ROM, in ROM order
 UCODE_SOURCES := rtl/ucode/p256_sign.py
 UCODE_SOURCES += rtl/ucode/p256_key_load.py
 UCODE_SOURCES += rtl/ucode/p256_verify.py
 UCODE_SOURCES += rtl/ucode/p256_ecdh.py
+UCODE_SOURCES += rtl/ucode/ec_key_load.py
+UCODE_SOURCES += rtl/ucode/p384_ec.py
+UCODE_SOURCES += rtl/ucode/p521_ec.py
 UCODE_SOURCES += rtl/ucode/rsa2048_sign.py
 UCODE_SOURCES += rtl/ucode/rsa2048_public.py
 UCODE_SOURCES += rtl/ucode/rsa3072_sign.py
@@ -40,11 +43,18 @@ test-ucode-model-rsa:
 	@BUILD=$(BUILD) scripts/run_test.sh $@ \
 	  python3 dv/unit/engine/rsa_model.py --keys 1 --seed $(ENGINE_SEED)
 
-# Signatures of the program run on Python integers, against Python's own arithmetic
+# The P-256 programs run on Python integers, against Python's own affine arithmetic
 test-ucode-model:
 	@mkdir -p $(ENGINE_BUILD)
 	@BUILD=$(BUILD) scripts/run_test.sh $@ \
-	  python3 dv/unit/engine/ucode_model.py --cases 8 --seed $(ENGINE_SEED)
+	  python3 dv/unit/engine/ucode_model.py --only p256 --cases 8 --seed $(ENGINE_SEED)
+
+# Verify, key generation and ECDH on P-384 and P-521, one random key each beside the edges
+test-ucode-model-nist:
+	@mkdir -p $(ENGINE_BUILD)
+	@BUILD=$(BUILD) scripts/run_test.sh $@ bash -c '\
+	  python3 dv/unit/engine/ucode_model.py --only p384 --key-cases 1 --seed $(ENGINE_SEED) && \
+	  python3 dv/unit/engine/ucode_model.py --only p521 --key-cases 1 --seed $(ENGINE_SEED)' 
 
 test-seq:
 	@mkdir -p $(ENGINE_BUILD)

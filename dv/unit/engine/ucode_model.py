@@ -18,7 +18,8 @@ import gen_curve_pkg as curve  # noqa: E402
 import ucode_asm  # noqa: E402
 
 MASK64 = (1 << 64) - 1
-CONSTS = [value for _, value, _ in curve.p256_constants()]
+CONSTS = [value for _, value, _ in curve.p256_constants() + curve.p384_constants() +
+          curve.p521_constants() + curve.x25519_constants()]
 
 
 class ModelError(Exception):
@@ -296,7 +297,7 @@ def stage(engine, e, d, entropy):
         engine.mem[144 + i] = word
 
 
-EC_SOURCES = ["p256_sign.py", "p256_verify.py", "p256_ecdh.py"]
+EC_SOURCES = ["p256_sign.py", "p256_verify.py", "p256_ecdh.py", "p384_ec.py", "p521_ec.py"]
 
 
 def load_program(name):
@@ -332,218 +333,230 @@ def edge_cases(rng):
 
 
 # VERIFY
-P256_A = curve.P256_P - 3
-P256_G = (curve.P256_GX, curve.P256_GY)
+class Domain:
+    """A NIST curve for the reference computations: y^2 = x^3 - 3x + b over p, G of order n."""
+
+    def __init__(self, name, words, p, n, b, gx, gy):
+        self.name = name
+        self.words = words
+        self.p = p
+        self.n = n
+        self.b = b
+        self.g = (gx, gy)
+        self.bits = 64 * words
+
+    def mul(self, k, point=None):
+        return curve.affine_mul(self.p, self.p - 3, k % self.n, point or self.g)
+
+    def add(self, first, second):
+        return curve.affine_add(self.p, self.p - 3, first, second)
+
+    def on_curve(self, point):
+        x, y = point
+        return (y * y - (x ** 3 - 3 * x + self.b)) % self.p == 0
 
 
-def p256_mul(k, point=P256_G):
-    return curve.affine_mul(curve.P256_P, P256_A, k % curve.P256_N, point)
+P256 = Domain("P256", 4, curve.P256_P, curve.P256_N, curve.P256_B, curve.P256_GX, curve.P256_GY)
+P384 = Domain("P384", 6, curve.P384_P, curve.P384_N, curve.P384_B, curve.P384_GX, curve.P384_GY)
+P521 = Domain("P521", 9, curve.P521_P, curve.P521_N, curve.P521_B, curve.P521_GX, curve.P521_GY)
+P256_G = P256.g
 
 
-def p256_add(first, second):
-    return curve.affine_add(curve.P256_P, P256_A, first, second)
+def p256_mul(k, point=None):
+    return P256.mul(k, point)
 
 
-def reference_verify(e, r, s, q):
+def reference_verify(e, r, s, q, dom=P256):
     """Status of a verification with affine arithmetic: OK, SIG_INVALID or INVALID_INPUT."""
-    p, n = curve.P256_P, curve.P256_N
-    x, y = q
-    if (y * y - (x ** 3 - 3 * x + curve.P256_B)) % p:
+    n = dom.n
+    if not dom.on_curve(q):
         return "INVALID_INPUT"
     w = pow(s, -1, n)
-    point = p256_add(p256_mul(e * w), p256_mul(r * w, q))
+    point = dom.add(dom.mul(e * w), dom.mul(r * w, q))
     if point is None or point[0] % n != r:
         return "SIG_INVALID"
     return "OK"
 
 
-def verify_case(code, prog, e, r, s, q):
+def status_of(engine):
+    if engine.fault:
+        return "FAULT"
+    if engine.invalid:
+        return "INVALID_INPUT"
+    if engine.rejected:
+        return "SIG_INVALID"
+    return "ZERO_RESULT" if engine.zero else "OK"
+
+
+def verify_case(code, prog, e, r, s, q, dom=P256):
     engine = Engine(code)
     for k, value in enumerate((e, r, s, q[0], q[1])):
-        engine.write(16 * k, 4, value)
+        engine.write(16 * k, dom.words, value)
     engine.run(prog["entry"])
-    if engine.fault:
-        return engine, "FAULT"
-    if engine.invalid:
-        return engine, "INVALID_INPUT"
-    if engine.rejected:
-        return engine, "SIG_INVALID"
-    return engine, "ZERO_RESULT" if engine.zero else "OK"
+    return engine, status_of(engine)
 
 
-def signature(rng, e, d, k=None):
-    n = curve.P256_N
+def signature(rng, e, d, k=None, dom=P256):
+    n = dom.n
     k = k or rng.randrange(1, n)
-    r = p256_mul(k)[0] % n
+    r = dom.mul(k)[0] % n
     return r, pow(k, -1, n) * (e + r * d) % n
 
 
-def verify_cases(rng, count):
+def verify_cases(rng, count, dom=P256):
     """(name, e, r, s, Q) with the range checks of staging already met."""
-    p, n = curve.P256_P, curve.P256_N
+    p, n = dom.p, dom.n
+    bits = n.bit_length()  # e is truncated to the length of n
     cases = []
     for index in range(count):
         d = rng.randrange(1, n)
-        e = rng.getrandbits(256)
-        r, s = signature(rng, e, d)
-        cases.append((f"valid_{index}", e, r, s, p256_mul(d)))
-        cases.append((f"bad_e_{index}", e ^ 1, r, s, p256_mul(d)))
+        e = rng.getrandbits(bits)
+        r, s = signature(rng, e, d, dom=dom)
+        cases.append((f"valid_{index}", e, r, s, dom.mul(d)))
+        cases.append((f"bad_e_{index}", e ^ 1, r, s, dom.mul(d)))
     for name, d in (("d_1", 1), ("q_minus_g", n - 1), ("d_n_minus_2", n - 2),
-                    ("d_low_weight", 1 << 200), ("d_high_weight", (1 << 255) - 1)):
-        e = rng.getrandbits(256)
-        r, s = signature(rng, e, d)
-        cases.append((name, e, r, s, p256_mul(d)))
+                    ("d_low_weight", 1 << (bits - 56)), ("d_high_weight", (1 << (bits - 1)) - 1)):
+        e = rng.getrandbits(bits)
+        r, s = signature(rng, e, d, dom=dom)
+        cases.append((name, e, r, s, dom.mul(d)))
     # u1 G + u2 Q at infinity: e = -r d mod n
     d = rng.randrange(1, n)
     r, s = rng.randrange(1, n), rng.randrange(1, n)
-    cases.append(("sum_at_infinity", (-r * d) % n, r, s, p256_mul(d)))
+    cases.append(("sum_at_infinity", (-r * d) % n, r, s, dom.mul(d)))
     # signature scalars 1 and n - 1
     for name, s in (("s_1", 1), ("s_n_minus_1", n - 1)):
         d = rng.randrange(1, n)
         k = rng.randrange(1, n)
-        r = p256_mul(k)[0] % n
+        r = dom.mul(k)[0] % n
         e = (k * s - r * d) % n
-        cases.append((name, e, r, s, p256_mul(d)))
+        cases.append((name, e, r, s, dom.mul(d)))
     # x(R) in [n, p): accepted only through the second compare. Q is solved for from R.
-    x = n
+    x = n + 1
     while True:
-        rhs = (x ** 3 - 3 * x + curve.P256_B) % p
+        rhs = (x ** 3 - 3 * x + dom.b) % p
         y = pow(rhs, (p + 1) // 4, p)
         if y * y % p == rhs:
             break
         x += 1
     point = (x, y)
     r = x - n
-    e = rng.getrandbits(256)
+    e = rng.getrandbits(bits)
     s = rng.randrange(1, n)
     w = pow(s, -1, n)
     u1, u2 = e * w % n, r * w % n
-    q = p256_mul(pow(u2, -1, n), p256_add(point, p256_mul(n - u1)))
+    q = dom.mul(pow(u2, -1, n), dom.add(point, dom.mul(n - u1)))
     cases.append(("x_above_n", e, r, s, q))
     # r >= p - n: only an unconditional (r + n) compare would accept it
     d = rng.randrange(1, n)
     while True:
         k = rng.randrange(1, n)
-        x = p256_mul(k)[0]
+        x = dom.mul(k)[0]
         r = x + p - n
         if r < n:
             break
-    e = rng.getrandbits(256)
+    e = rng.getrandbits(bits)
     s = pow(k, -1, n) * (e + r * d) % n
-    cases.append(("r_plus_n_crafted", e, r, s, p256_mul(d)))
+    cases.append(("r_plus_n_crafted", e, r, s, dom.mul(d)))
     # points off the curve
-    q = p256_mul(rng.randrange(1, n))
+    q = dom.mul(rng.randrange(1, n))
     cases.append(("q_off_curve", e, r, s, (q[0], (q[1] + 1) % p)))
     cases.append(("q_zero", e, r, s, (0, 0)))
     return cases
 
 
-def run_verify(rng, count):
-    code, prog = load_program("ECDSA_VERIFY_P256")
+def report(name, got, want, failures):
+    if got != want:
+        print(f"TEST {name} FAIL got {got} want {want}")
+        return failures + 1
+    print(f"TEST {name} PASS")
+    return failures
+
+
+def run_verify(rng, count, dom=P256):
+    code, prog = load_program("ECDSA_VERIFY_" + dom.name)
     failures = 0
-    for name, e, r, s, q in verify_cases(rng, count):
-        want = reference_verify(e, r, s, q)
+    prefix = "model_verify_" if dom is P256 else f"model_{dom.name.lower()}_verify_"
+    for name, e, r, s, q in verify_cases(rng, count, dom):
         try:
-            _, got = verify_case(code, prog, e, r, s, q)
+            _, got = verify_case(code, prog, e, r, s, q, dom)
         except ModelError as error:
-            print(f"TEST model_verify_{name} FAIL {error}")
-            failures += 1
-            continue
-        if got != want:
-            print(f"TEST model_verify_{name} FAIL got {got} want {want}")
-            failures += 1
-        else:
-            print(f"TEST model_verify_{name} PASS ({got})")
+            got = str(error)
+        failures = report(prefix + name, got, reference_verify(e, r, s, q, dom), failures)
     return failures
 
 
 # KEY GENERATION AND ECDH
-def key_cases(rng, count):
+def key_cases(rng, count, dom=P256):
     """(name, d, blinding word): edge scalars, extreme weights and blinding words."""
-    n = curve.P256_N
+    n, bits = dom.n, dom.bits
     cases = [("d_1", 1, rng.getrandbits(64)), ("d_n_minus_1", n - 1, MASK64),
              ("d_n_minus_2", n - 2, 0), ("d_2", 2, MASK64),
-             ("d_low_weight", 1 << 255, rng.getrandbits(64)),
-             ("d_high_weight", (1 << 255) - 1, rng.getrandbits(64)),
-             ("d_alternating", int("55" * 32, 16), 0), ("blind_zero", rng.randrange(1, n), 0),
-             ("blind_ones", rng.randrange(1, n), MASK64)]
+             ("d_low_weight", 1 << (n.bit_length() - 1), rng.getrandbits(64)),
+             ("d_high_weight", (1 << (n.bit_length() - 1)) - 1, rng.getrandbits(64)),
+             ("d_alternating", int("55" * (bits // 8), 16) % n, 0),
+             ("blind_zero", rng.randrange(1, n), 0), ("blind_ones", rng.randrange(1, n), MASK64)]
     for index in range(count):
         cases.append((f"random_{index}", rng.randrange(1, n), rng.getrandbits(64)))
     return cases
 
 
-def run_keygen(rng, count):
-    code, prog = load_program("EC_KEYGEN_P256")
+def run_keygen(rng, count, dom=P256):
+    code, prog = load_program("EC_KEYGEN_" + dom.name)
     failures = 0
-    for name, d, blind in key_cases(rng, count):
+    prefix = "model_keygen_" if dom is P256 else f"model_{dom.name.lower()}_keygen_"
+    for name, d, blind in key_cases(rng, count, dom):
         engine = Engine(code)
-        engine.write(128, 4, d)
+        engine.write(128, dom.words, d)
         engine.mem[144] = blind
         try:
             engine.run(prog["entry"])
+            got = (status_of(engine), engine.read(160, dom.words), engine.read(176, dom.words))
         except ModelError as error:
-            print(f"TEST model_keygen_{name} FAIL {error}")
-            failures += 1
-            continue
-        got = (engine.read(160, 4), engine.read(176, 4))
-        want = p256_mul(d)
-        if engine.fault or engine.zero or got != want:
-            print(f"TEST model_keygen_{name} FAIL got {got[0]:x} {got[1]:x} fault {engine.fault}")
-            failures += 1
-        else:
-            print(f"TEST model_keygen_{name} PASS")
+            got = str(error)
+        failures = report(prefix + name, got, ("OK",) + dom.mul(d), failures)
     return failures
 
 
-def ecdh_cases(rng, count):
+def ecdh_cases(rng, count, dom=P256):
     """(name, d, blinding word, P); d = 0 and d = n pass no staging check, they reach infinity."""
-    n, p = curve.P256_N, curve.P256_P
-    cases = [(name, d, blind, p256_mul(rng.randrange(1, n)))
-             for name, d, blind in key_cases(rng, count)]
-    cases.append(("p_is_g", rng.randrange(1, n), rng.getrandbits(64), P256_G))
-    cases.append(("p_is_minus_g", rng.randrange(1, n), MASK64, (P256_G[0], p - P256_G[1])))
-    cases.append(("infinity_d_0", 0, rng.getrandbits(64), p256_mul(rng.randrange(1, n))))
-    cases.append(("infinity_d_n", n, MASK64, p256_mul(rng.randrange(1, n))))
-    q = p256_mul(rng.randrange(1, n))
+    n, p = dom.n, dom.p
+    cases = [(name, d, blind, dom.mul(rng.randrange(1, n)))
+             for name, d, blind in key_cases(rng, count, dom)]
+    cases.append(("p_is_g", rng.randrange(1, n), rng.getrandbits(64), dom.g))
+    cases.append(("p_is_minus_g", rng.randrange(1, n), MASK64, (dom.g[0], p - dom.g[1])))
+    cases.append(("infinity_d_0", 0, rng.getrandbits(64), dom.mul(rng.randrange(1, n))))
+    cases.append(("infinity_d_n", n, MASK64, dom.mul(rng.randrange(1, n))))
+    q = dom.mul(rng.randrange(1, n))
     cases.append(("p_off_curve", rng.randrange(1, n), 0, (q[0], q[1] ^ 1)))
     cases.append(("p_zero", rng.randrange(1, n), 0, (0, 0)))
     return cases
 
 
-def reference_ecdh(d, point):
-    x, y = point
-    if (y * y - (x ** 3 - 3 * x + curve.P256_B)) % curve.P256_P:
+def reference_ecdh(d, point, dom=P256):
+    if not dom.on_curve(point):
         return "INVALID_INPUT", 0
-    shared = p256_mul(d, point)
+    shared = curve.affine_mul(dom.p, dom.p - 3, d, point)
     if shared is None:
         return "ZERO_RESULT", 0
     return "OK", shared[0]
 
 
-def run_ecdh(rng, count):
-    code, prog = load_program("ECDH_P256")
+def run_ecdh(rng, count, dom=P256):
+    code, prog = load_program("ECDH_" + dom.name)
     failures = 0
-    for name, d, blind, point in ecdh_cases(rng, count):
+    prefix = "model_ecdh_" if dom is P256 else f"model_{dom.name.lower()}_ecdh_"
+    for name, d, blind, point in ecdh_cases(rng, count, dom):
         engine = Engine(code)
-        engine.write(0, 4, point[0])
-        engine.write(16, 4, point[1])
-        engine.write(128, 4, d)
+        engine.write(0, dom.words, point[0])
+        engine.write(16, dom.words, point[1])
+        engine.write(128, dom.words, d)
         engine.mem[144] = blind
         try:
             engine.run(prog["entry"])
+            got = (status_of(engine), engine.read(160, dom.words))
         except ModelError as error:
-            print(f"TEST model_ecdh_{name} FAIL {error}")
-            failures += 1
-            continue
-        status = ("FAULT" if engine.fault else "INVALID_INPUT" if engine.invalid
-                  else "ZERO_RESULT" if engine.zero else "OK")
-        got = (status, engine.read(160, 4))
-        want = reference_ecdh(d, point)
-        if got != want:
-            print(f"TEST model_ecdh_{name} FAIL got {got[0]} {got[1]:x} want {want[0]} {want[1]:x}")
-            failures += 1
-        else:
-            print(f"TEST model_ecdh_{name} PASS ({status})")
+            got = str(error)
+        failures = report(prefix + name, got, reference_ecdh(d, point, dom), failures)
     return failures
 
 
@@ -553,17 +566,24 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--key-cases", type=int, default=2,
                         help="random keys for verify, key generation and ECDH")
-    parser.add_argument("--only", choices=("sign", "verify", "keygen", "ecdh"))
+    parser.add_argument("--only",
+                        choices=("sign", "verify", "keygen", "ecdh", "p256", "p384", "p521"))
     args = parser.parse_args()
     rng = random.Random(args.seed)
     failures = 0
-    if args.only in (None, "verify"):
+    p256 = args.only in (None, "p256")
+    if p256 or args.only == "verify":
         failures += run_verify(random.Random(args.seed), args.key_cases)
-    if args.only in (None, "keygen"):
+    if p256 or args.only == "keygen":
         failures += run_keygen(random.Random(args.seed), args.key_cases)
-    if args.only in (None, "ecdh"):
+    if p256 or args.only == "ecdh":
         failures += run_ecdh(random.Random(args.seed), args.key_cases)
-    if args.only not in (None, "sign"):
+    for name, dom in (("p384", P384), ("p521", P521)):
+        if args.only in (None, name):
+            failures += run_verify(random.Random(args.seed), args.key_cases, dom)
+            failures += run_keygen(random.Random(args.seed), args.key_cases, dom)
+            failures += run_ecdh(random.Random(args.seed), args.key_cases, dom)
+    if not (p256 or args.only == "sign"):
         return 1 if failures else 0
     code, prog = load_program("ECDSA_SIGN_P256")
     cases = edge_cases(rng)

@@ -1,0 +1,15 @@
+"""ECDSA verify, key generation and ECDH on P-521."""
+
+import ec_generic
+
+# Cycles from start to done, the work is padded to this
+PROGRAMS = [
+    ("ECDSA_VERIFY", "P521", 560000, "verify"),
+    ("EC_KEYGEN", "P521", 330000, "keygen"),
+    ("ECDH", "P521", 330000, "ecdh"),
+]
+FIRST_SLOT = 24
+
+
+def build(asm):
+    ec_generic.build(asm, ec_generic.P521)
