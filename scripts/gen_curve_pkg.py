@@ -137,7 +137,38 @@ def nist_constants(name, words, p, n, b, gx, gy):
         (f"C_{name}_P_M2", p - 2, "p - 2, inversion exponent"),
         (f"C_{name}_N_M2", n - 2, "n - 2, inversion exponent"),
         (f"C_{name}_P_MINUS_N", p - n, "p - n, bound of the second verify compare"),
+    ] + nonce_constants(name, words, n)
+
+
+def nonce_constants(name, words, n):
+    """Reduction of a nonce seed of words + 1 words modulo n - 1, exact in the fold domain.
+
+    The fold domain is arithmetic modulo 2^(64 (words + 1)) - 1, where products below
+    the modulus are exact and a product by 2^k is a rotation. The seed lo + hi 2^(64 words)
+    becomes lo + hi (2^(64 words) mod (n - 1)). When n is shorter than its words, as at
+    P-521, the sum is split at the top bit of n by a rotation and folded once more.
+    """
+    fold_words = words + 1
+    fold_mod = (1 << (WORD_BITS * fold_words)) - 1
+    fold_r = mont_r(fold_words)
+    bits = n.bit_length()
+    constants = [
+        (f"C_{name}_N_M1", n - 1, "n - 1, modulus of the nonce reduction"),
+        (f"C_FOLD{fold_words}_M", fold_mod, f"2^{WORD_BITS * fold_words} - 1, fold domain"),
+        (f"C_FOLD{fold_words}_NINV", word_ninv(fold_mod), ""),
+        (f"C_{name}_FOLD_DR", pow(2, WORD_BITS * words, n - 1) * fold_r % fold_mod,
+         f"(2^{WORD_BITS * words} mod (n - 1)) R"),
     ]
+    shift = WORD_BITS * words - bits
+    if shift:
+        constants += [
+            (f"C_{name}_FOLD_UP", (1 << shift) * fold_r % fold_mod, f"2^{shift} R"),
+            (f"C_{name}_FOLD_DOWN", pow(2, WORD_BITS * fold_words - shift, fold_mod) * fold_r
+             % fold_mod, f"2^-{shift} R"),
+            (f"C_{name}_FOLD_DT", ((1 << bits) - (n - 1)) * fold_r % fold_mod,
+             f"(2^{bits} - (n - 1)) R"),
+        ]
+    return constants
 
 
 def p384_constants():

@@ -2,7 +2,7 @@
 package msl_curve_pkg;
 
   localparam int unsigned CONST_BITS = 640;
-  localparam int unsigned NUM_CONSTS = 46;
+  localparam int unsigned NUM_CONSTS = 57;
   localparam int unsigned CONST_INDEX_BITS = 6;
 
   // CONSTANT INDICES
@@ -39,19 +39,30 @@ package msl_curve_pkg;
   localparam int unsigned C_P384_P_M2 = 30;  // p - 2, inversion exponent
   localparam int unsigned C_P384_N_M2 = 31;  // n - 2, inversion exponent
   localparam int unsigned C_P384_P_MINUS_N = 32;  // p - n, bound of the second verify compare
-  localparam int unsigned C_P521_P = 33;  // field prime p
-  localparam int unsigned C_P521_N = 34;  // group order n
-  localparam int unsigned C_P521_P_NINV = 35;  // -p^-1 mod 2^64
-  localparam int unsigned C_P521_P_R = 36;  // R mod p, Montgomery one
-  localparam int unsigned C_P521_P_R2 = 37;  // R^2 mod p
-  localparam int unsigned C_P521_B = 38;  // b, Montgomery form
-  localparam int unsigned C_P521_GX = 39;  // G, Montgomery form
-  localparam int unsigned C_P521_GY = 40;
-  localparam int unsigned C_P521_N_NINV = 41;  // -n^-1 mod 2^64
-  localparam int unsigned C_P521_N_R2 = 42;  // R^2 mod n
-  localparam int unsigned C_P521_P_M2 = 43;  // p - 2, inversion exponent
-  localparam int unsigned C_P521_N_M2 = 44;  // n - 2, inversion exponent
-  localparam int unsigned C_P521_P_MINUS_N = 45;  // p - n, bound of the second verify compare
+  localparam int unsigned C_P384_N_M1 = 33;  // n - 1, modulus of the nonce reduction
+  localparam int unsigned C_FOLD7_M = 34;  // 2^448 - 1, fold domain
+  localparam int unsigned C_FOLD7_NINV = 35;
+  localparam int unsigned C_P384_FOLD_DR = 36;  // (2^384 mod (n - 1)) R
+  localparam int unsigned C_P521_P = 37;  // field prime p
+  localparam int unsigned C_P521_N = 38;  // group order n
+  localparam int unsigned C_P521_P_NINV = 39;  // -p^-1 mod 2^64
+  localparam int unsigned C_P521_P_R = 40;  // R mod p, Montgomery one
+  localparam int unsigned C_P521_P_R2 = 41;  // R^2 mod p
+  localparam int unsigned C_P521_B = 42;  // b, Montgomery form
+  localparam int unsigned C_P521_GX = 43;  // G, Montgomery form
+  localparam int unsigned C_P521_GY = 44;
+  localparam int unsigned C_P521_N_NINV = 45;  // -n^-1 mod 2^64
+  localparam int unsigned C_P521_N_R2 = 46;  // R^2 mod n
+  localparam int unsigned C_P521_P_M2 = 47;  // p - 2, inversion exponent
+  localparam int unsigned C_P521_N_M2 = 48;  // n - 2, inversion exponent
+  localparam int unsigned C_P521_P_MINUS_N = 49;  // p - n, bound of the second verify compare
+  localparam int unsigned C_P521_N_M1 = 50;  // n - 1, modulus of the nonce reduction
+  localparam int unsigned C_FOLD10_M = 51;  // 2^640 - 1, fold domain
+  localparam int unsigned C_FOLD10_NINV = 52;
+  localparam int unsigned C_P521_FOLD_DR = 53;  // (2^576 mod (n - 1)) R
+  localparam int unsigned C_P521_FOLD_UP = 54;  // 2^55 R
+  localparam int unsigned C_P521_FOLD_DOWN = 55;  // 2^-55 R
+  localparam int unsigned C_P521_FOLD_DT = 56;  // (2^521 - (n - 1)) R
 
   // CONSTANT TABLE, least significant word in bits 63:0
   localparam logic [CONST_BITS-1:0] CONST_ROM[NUM_CONSTS] = '{
@@ -88,6 +99,10 @@ package msl_curve_pkg;
       640'h0000000000000000000000000000000000000000000000000000000000000000fffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffeffffffff0000000000000000fffffffd,  // C_P384_P_M2
       640'h0000000000000000000000000000000000000000000000000000000000000000ffffffffffffffffffffffffffffffffffffffffffffffffc7634d81f4372ddf581a0db248b0a77aecec196accc52971,  // C_P384_N_M2
       640'h0000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000389cb27e0bc8d21fa7e5f24cb74f58851313e696333ad68c,  // C_P384_P_MINUS_N
+      640'h0000000000000000000000000000000000000000000000000000000000000000ffffffffffffffffffffffffffffffffffffffffffffffffc7634d81f4372ddf581a0db248b0a77aecec196accc52972,  // C_P384_N_M1
+      640'h000000000000000000000000000000000000000000000000ffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffff,  // C_FOLD7_M
+      640'h0000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000001,  // C_FOLD7_NINV
+      640'h0000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000e272c9f82f2348829f97c936dd3d62144c4f9a54cceb5a38,  // C_P384_FOLD_DR
       640'h000000000000000000000000000001ffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffff,  // C_P521_P
       640'h000000000000000000000000000001fffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffa51868783bf2f966b7fcc0148f709a5d03bb5c9b8899c47aebb6fb71e91386409,  // C_P521_N
       640'h0000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000001,  // C_P521_P_NINV
@@ -100,7 +115,14 @@ package msl_curve_pkg;
       640'h000000000000000000000000000001d2d8e03d1492d0d455bcc6d61a8e567bccff3d142b7756e3edd6e23d82e49c7dc2e59b67d1c04649f5aaacd23e9d4d9a2f34c5e415cbaba2827c5d4dbe60256c37,  // C_P521_N_R2
       640'h000000000000000000000000000001fffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffd,  // C_P521_P_M2
       640'h000000000000000000000000000001fffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffa51868783bf2f966b7fcc0148f709a5d03bb5c9b8899c47aebb6fb71e91386407,  // C_P521_N_M2
-      640'h000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000005ae79787c40d069948033feb708f65a2fc44a36477663b851449048e16ec79bf6  // C_P521_P_MINUS_N
+      640'h000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000005ae79787c40d069948033feb708f65a2fc44a36477663b851449048e16ec79bf6,  // C_P521_P_MINUS_N
+      640'h000000000000000000000000000001fffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffa51868783bf2f966b7fcc0148f709a5d03bb5c9b8899c47aebb6fb71e91386408,  // C_P521_N_M1
+      640'hffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffffff,  // C_FOLD10_M
+      640'h0000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000001,  // C_FOLD10_NINV
+      640'h000000000000000000000000000000000000000000000000000000000000000000000000000000000b5cf2f0f881a0d3290067fd6e11ecb45f88946c8eecc770a2892091c2dd8f37f000000000000000,  // C_P521_FOLD_DR
+      640'h0000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000200000000000000,  // C_P521_FOLD_UP
+      640'h0000000000000800000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000,  // C_P521_FOLD_DOWN
+      640'h000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000000016b9e5e1f10341a65200cffadc23d968bf1128d91dd98ee14512412385bb1e6fe0  // C_P521_FOLD_DT
   };
 
 endpackage

@@ -71,8 +71,8 @@ class Programs:
         self.table = asm.reg("table", table_slots)
         if c.joint:
             self.table_g = asm.reg("table_g", table_slots)
-        else:
-            self.saved = coords(r("saved", 3), c.slots * SLOT)
+        # the second pass of verify at P-521, the nonce and its blinding word in sign
+        self.saved = coords(r("saved", 3), c.slots * SLOT)
         self.temps = [r(f"t{i}") for i in range(16)]
         self.acc = coords(r("acc", 3), c.slots * SLOT)
         self.sel = packed(c, asm.reg("sel", -(-3 * c.value // SLOT)))
@@ -294,6 +294,110 @@ class Programs:
         asm.label("ecdh_done")
         asm.ctl("END")
 
+    def sign(self):
+        asm = self.asm
+        c = self.c
+        w = c.words
+        fold_words = w + 1
+        ent = EC_ENT_BASE
+        asm.label("sign")
+
+        # NONCE, k - 1 = seed mod (n - 1)
+        # The fold-domain values live in the table's space, which is free until the table
+        # of G is built. The seed words run on into the blinding word, so each copy lands
+        # on zeroed words with a spare word below it.
+        scratch = [self.table + SLOT + 2 * SLOT * index for index in range(7)]
+        fold_m, low, high, total, part, part_high, self.fold_scratch = scratch
+        self.as_("LDC", dst=fold_m, imm=CONSTS[f"C_FOLD{fold_words}_M"], words=fold_words)
+        self.as_("LDC", dst=fold_m + fold_words + 1, imm=CONSTS[f"C_FOLD{fold_words}_NINV"],
+                 words=1)
+        self.as_("LDC", dst="exponent", imm=c.const("N_M1"))
+        self.mul("LDMOD", a=fold_m, b=fold_m + fold_words + 1, mod=MOD_P, words=fold_words)
+        self.mul("LDMOD", a="exponent", b=fold_m + fold_words + 1, mod=MOD_N)
+        asm.ctl("SYNC")
+        self.as_("LDZ", dst=low, words=fold_words)
+        self.as_("LDZ", dst=high, words=fold_words)
+        self.as_("COPY", dst=low, a=ent, words=w - 1)
+        self.as_("COPY", dst=high - 1, a=ent + w - 1, words=1)
+        self.fold(total, low, high, "FOLD_DR")
+        if c.n.bit_length() < 64 * w:
+            # total below 2^(64 w + 1): shift it up so that the top bit of n meets a word
+            # boundary, split it there, and shift the low part back down
+            self.mul("AB", dst=total, a=total, b=self.fold_const("FOLD_UP"), mod=MOD_P,
+                     words=fold_words)
+            self.as_("CANON", dst=total, a=total, mod=MOD_P, words=fold_words)
+        self.as_("LDZ", dst=part, words=fold_words)
+        self.as_("LDZ", dst=part_high, words=fold_words)
+        self.as_("COPY", dst=part, a=total, words=w - 1)
+        self.as_("COPY", dst=part_high - 1, a=total + w - 1, words=1)
+        if c.n.bit_length() < 64 * w:
+            self.mul("AB", dst=part, a=part, b=self.fold_const("FOLD_DOWN"), mod=MOD_P,
+                     words=fold_words)
+            self.as_("CANON", dst=part, a=part, mod=MOD_P, words=fold_words)
+            self.fold(total, part, part_high, "FOLD_DT")
+        else:
+            self.fold(total, part, part_high, "FOLD_DR")
+        self.as_("CANON", dst=total, a=total, mod=MOD_N)
+        self.as_("CANON", dst=total, a=total, mod=MOD_N)
+
+        # k and the blinding word b = w(h+1) + 1, which also blinds the inverse of k
+        k, spare, blind = self.saved
+        asm.ctl("SYNC")
+        self.setup()
+        self.as_("ADD", dst=k, a=total, b="one", mod=MOD_N)
+        self.as_("LDZ", dst=blind)
+        self.as_("COPY", dst=blind - 1, a=ent + w, words=1)
+        self.as_("ADD", dst=blind, a=blind, b="one", mod=MOD_N)
+        asm.sc("BLIND", k=k, r=ent + w + 1, m="n", words=w)
+
+        # R = k G
+        self.first_entry(self.table, c.const("GX"), c.const("GY"), load=True)
+        asm.ctl("CALL", "table")
+        self.multiply([self.table], c.blinded_windows)
+        self.curve_check("FAULT_IF")
+
+        # r = x mod n
+        x, _, z = self.acc
+        r = "x_in"
+        self.inverse(z, c.const("P_M2"), MOD_P)
+        self.mul("AB", dst=r, a=x, b="inv_out", mod=MOD_P)
+        self.mul("AB", dst=r, a=r, b="one", mod=MOD_P)
+        self.as_("CANON", dst=r, a=r, mod=MOD_P)
+        self.as_("CANON", dst=r, a=r, mod=MOD_N)
+        self.as_("CMP", a=r, b="one")
+        asm.ctl("ZERO_IF", imm=1)
+
+        # s = k^-1 (e + r d) mod n, with k^-1 = (k b)^-1 b
+        t = self.temps
+        self.mul("AB", dst=t[0], a=k, b="r2n", mod=MOD_N)
+        self.mul("AB", dst=spare, a=blind, b="r2n", mod=MOD_N)
+        self.mul("AB", dst=t[0], a=t[0], b=spare, mod=MOD_N)
+        self.inverse(t[0], c.const("N_M2"), MOD_N)
+        self.mul("AB", dst=t[1], a="inv_out", b=spare, mod=MOD_N)
+        self.mul("AB", dst=t[2], a=EC_KEY_BASE, b="r2n", mod=MOD_N)
+        self.mul("ABPC", dst=t[3], a=r, b=t[2], c=field(0), mod=MOD_N)
+        self.mul("AB", dst=t[3], a=t[1], b=t[3], mod=MOD_N)
+        self.as_("CANON", dst=t[3], a=t[3], mod=MOD_N)
+        self.as_("CMP", a=t[3], b="one")
+        asm.ctl("ZERO_IF", imm=1)
+
+        # RESULTS, zeros when a check failed
+        asm.ctl("SYNC")
+        self.as_("COPY", dst=EC_OUT_BASE, a=r, b="zero", guard=1)
+        self.as_("COPY", dst=EC_OUT_BASE + EC_FIELD_STRIDE, a=t[3], b="zero", guard=1)
+        asm.ctl("END")
+
+    def fold_const(self, suffix):
+        self.as_("LDC", dst=self.fold_scratch, imm=self.c.const(suffix), words=self.c.words + 1)
+        return self.fold_scratch
+
+    def fold(self, out, low, high, suffix):
+        """out = low + high * constant, exact in the fold domain."""
+        fold_words = self.c.words + 1
+        self.mul("AB", dst=out, a=high, b=self.fold_const(suffix), mod=MOD_P, words=fold_words)
+        self.as_("CANON", dst=out, a=out, mod=MOD_P, words=fold_words)
+        self.as_("ADD", dst=out, a=low, b=out, mod=MOD_P, words=fold_words)
+
     # SUBROUTINES
     def subroutines(self):
         asm = self.asm
@@ -390,6 +494,7 @@ class Programs:
 
 def build(asm, c):
     programs = Programs(asm, c)
+    programs.sign()
     programs.verify()
     programs.keygen()
     programs.ecdh()

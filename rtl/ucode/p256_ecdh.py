@@ -16,7 +16,7 @@ from ec_common import (EC_ENT_BASE, EC_FIELD_STRIDE, EC_IN_BASE, EC_KEY_BASE,  #
 from p256_verify import CONSTS, SCAN_SHAPE, not_equal, on_curve  # noqa: E402
 
 PROGRAM = ("ECDH", "P256")
-LENGTH = 95000  # cycles from start to done, the work is padded to this
+LENGTH = 86000  # cycles from start to done, the work is padded to this
 FIRST_SLOT = 24
 
 WINDOWS = 81  # Booth windows of the 320-bit blinded scalar

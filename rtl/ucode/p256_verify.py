@@ -20,7 +20,7 @@ def packed(base):
     return packed_words(base, 4)
 
 PROGRAM = ("ECDSA_VERIFY", "P256")
-LENGTH = 82000  # cycles from start to done, the work is padded to this
+LENGTH = 78000  # cycles from start to done, the work is padded to this
 FIRST_SLOT = 24
 
 WINDOWS = 65  # Booth windows of a 256-bit scalar

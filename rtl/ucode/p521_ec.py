@@ -1,9 +1,10 @@
-"""ECDSA verify, key generation and ECDH on P-521."""
+"""ECDSA sign, verify, key generation and ECDH on P-521."""
 
 import ec_generic
 
 # Cycles from start to done, the work is padded to this
 PROGRAMS = [
+    ("ECDSA_SIGN", "P521", 380000, "sign"),
     ("ECDSA_VERIFY", "P521", 560000, "verify"),
     ("EC_KEYGEN", "P521", 330000, "keygen"),
     ("ECDH", "P521", 330000, "ecdh"),

@@ -517,6 +517,66 @@ def run_keygen(rng, count, dom=P256):
     return failures
 
 
+def sign_cases(rng, count, dom):
+    """(name, e, d, entropy) with the edge nonces, keys and blinding words."""
+    n, w = dom.n, dom.words
+    bits = n.bit_length()
+    seed_words = w + 1
+
+    def seed_for(k):
+        seed = k - 1 + (n - 1) * rng.randrange(0, 1 << 60)
+        return [(seed >> (64 * i)) & MASK64 for i in range(seed_words)]
+
+    cases = []
+    for name, d, blind in key_cases(rng, count, dom):
+        cases.append((name, rng.getrandbits(bits), d,
+                      [rng.getrandbits(64) for _ in range(seed_words)] + [blind]))
+    for name, k in (("k_1", 1), ("k_n_minus_1", n - 1), ("k_n_minus_2", n - 2)):
+        for blind in (0, MASK64):
+            cases.append((f"{name}_blind_{blind & 1}", rng.getrandbits(bits),
+                          rng.randrange(1, n), seed_for(k) + [blind]))
+    cases.append(("seed_ones", (1 << bits) - 1, 1, [MASK64] * (seed_words + 1)))
+    cases.append(("seed_zero", 0, 1, [0] * (seed_words + 1)))
+    # e = -r d mod n makes s zero
+    entropy = [rng.getrandbits(64) for _ in range(seed_words + 1)]
+    d = rng.randrange(1, n)
+    r = reference_sign_generic(0, d, entropy, dom)[1]
+    cases.append(("zero_s", (-r * d) % n, d, entropy))
+    return cases
+
+
+def reference_sign_generic(e, d, entropy, dom):
+    """(status, r, s) of the specification's sign with the nonce from the seed words."""
+    n = dom.n
+    seed = sum(entropy[i] << (64 * i) for i in range(dom.words + 1))
+    k = seed % (n - 1) + 1
+    r = dom.mul(k)[0] % n
+    s = pow(k, -1, n) * (e + r * d) % n
+    return ("ZERO_RESULT" if r == 0 or s == 0 else "OK"), r, s
+
+
+def run_sign(rng, count, dom):
+    code, prog = load_program("ECDSA_SIGN_" + dom.name)
+    failures = 0
+    prefix = f"model_{dom.name.lower()}_sign_"
+    for name, e, d, entropy in sign_cases(rng, count, dom):
+        engine = Engine(code)
+        engine.write(0, dom.words, e)
+        engine.write(128, dom.words, d)
+        for index, word in enumerate(entropy):
+            engine.mem[144 + index] = word
+        want = reference_sign_generic(e, d, entropy, dom)
+        if want[0] != "OK":
+            want = (want[0], 0, 0)
+        try:
+            engine.run(prog["entry"])
+            got = (status_of(engine), engine.read(160, dom.words), engine.read(176, dom.words))
+        except ModelError as error:
+            got = str(error)
+        failures = report(prefix + name, got, want, failures)
+    return failures
+
+
 def ecdh_cases(rng, count, dom=P256):
     """(name, d, blinding word, P); d = 0 and d = n pass no staging check, they reach infinity."""
     n, p = dom.n, dom.p
@@ -580,6 +640,7 @@ def main():
         failures += run_ecdh(random.Random(args.seed), args.key_cases)
     for name, dom in (("p384", P384), ("p521", P521)):
         if args.only in (None, name):
+            failures += run_sign(random.Random(args.seed), args.key_cases, dom)
             failures += run_verify(random.Random(args.seed), args.key_cases, dom)
             failures += run_keygen(random.Random(args.seed), args.key_cases, dom)
             failures += run_ecdh(random.Random(args.seed), args.key_cases, dom)
