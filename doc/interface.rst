@@ -434,6 +434,11 @@ Implemented programs: ECDSA_SIGN on P-256 and KEY_LOAD of P-256 keys. Every
 other opcode and size pair passes decode and then completes
 ``NOT_SUPPORTED`` without using an engine.
 
+The engine also holds ECDSA_VERIFY, EC_KEYGEN and ECDH at all three NIST
+sizes, ECDSA_SIGN at P-384 and P-521, and KEY_LOAD of P-384 and P-521 keys
+(see the sections below). They are reachable once the dispatcher stages these
+pairs.
+
 The engine also holds the RSA_PUBLIC programs at all three RSA sizes and the
 RSA_CRT_SIGN programs at 2,048 and 3,072 bits. The dispatcher does not stage
 them yet, so these pairs still complete ``NOT_SUPPORTED``.
@@ -447,9 +452,118 @@ The job takes six entropy words w0..w5 in stream order. The nonce is
 
 and w5 blinds the scalar multiplications and inversions. The signature is the
 usual r = x(kG) mod n, s = k^-1 (e + r*d) mod n, and does not depend on w5.
+At P-384 and P-521, with h = 6 and 9 data words, the job takes h + 2 words.
+The seed w0..wh gives k = (w0 + w1*2^64 + ... + wh*2^(64h)) mod (n - 1) + 1 and
+w(h+1) blinds.
 When r or s is zero the job ends ZERO_RESULT and nothing is written. A private
 key d from a slot is used as stored. An inline d must satisfy 0 < d < n, else
 the job ends INVALID_INPUT.
+
+ECDSA verify
+~~~~~~~~~~~~
+
+Verification uses public values only, so its program may branch on them. It
+first checks that Q lies on the curve and ends INVALID_INPUT if it does not.
+It then computes w = s^-1 mod n, u1 = e*w mod n and u2 = r*w mod n, and forms
+u1*G + u2*Q = (X : Y : Z) in projective coordinates with one loop over the
+signed 4-bit digits of both scalars. The signature is accepted when Z is not
+zero and X = r*Z mod p, or when r < p - n and X = (r + n)*Z mod p. Otherwise
+the job ends SIGNATURE_INVALID. The second compare is what makes a point with
+x(R) in [n, p) verify, and the bound keeps any r >= p - n from using it.
+Verify takes no entropy and writes no result.
+
+Key generation
+~~~~~~~~~~~~~~
+
+EC_KEYGEN computes Q = d*G for the private key named by the descriptor. The
+job takes one entropy word w0 and uses the scalar d + w0*n, which gives the
+same point. The multiplication and the checks after it are those of the sign
+program: the point must lie on the curve and have Z other than zero, else the
+job ends FAULT and nothing is written. The result is Qx, Qy in affine form.
+
+ECDH
+~~~~
+
+ECDH returns the x coordinate of d*P. The program first checks that P lies on
+the curve, which depends on P only, and ends INVALID_INPUT if it does not. The
+job takes one entropy word w0 and uses the scalar d + w0*n. The result point
+is checked on the curve again (FAULT on a mismatch). A result at infinity ends
+ZERO_RESULT, so an all-zero shared secret is never returned with SUCCESS.
+
+EC context map
+~~~~~~~~~~~~~~
+
+The dispatcher stages input field k of the opcode table at word 16k, the
+private key at word 128 and the entropy words from word 144, in stream order.
+Result field k is read back from word 160 + 16k. Every value is stored least
+significant word first and is followed by a zero word. Every program runs for
+a fixed number of cycles from start to done, whatever its data.
+
+.. list-table:: P-256 programs
+   :header-rows: 1
+   :widths: 18 22 12 20 28
+
+   * - Program
+     - Inputs (word)
+     - Entropy
+     - Results (word)
+     - Start to done (cycles)
+   * - ECDSA_SIGN
+     - e (0), d (128)
+     - w0..w5 (144)
+     - r (160), s (176)
+     - 50,000
+   * - ECDSA_VERIFY
+     - e (0), r (16), s (32), Qx (48), Qy (64)
+     - none
+     - none
+     - 78,000
+   * - EC_KEYGEN
+     - d (128)
+     - w0 (144)
+     - Qx (160), Qy (176)
+     - 44,000
+   * - ECDH
+     - Px (0), Py (16), d (128)
+     - w0 (144)
+     - x (160)
+     - 86,000
+
+At P-384 and P-521 the same map holds, with 6 and 9 data words per value, and
+sign takes its h + 2 entropy words from word 144. The P-384 and P-521
+programs are built from one source with the curve as a parameter. Their point operations, table build and inversions are
+subroutines, which keeps each curve to about 650 ROM words but makes them
+slower than the P-256 programs. The P-521 verify takes u1*G and u2*Q in two
+passes over one table, because two tables of P-521 points do not fit the
+context beside the working registers.
+
+.. list-table:: P-384 and P-521 programs, start to done (cycles)
+   :header-rows: 1
+
+   * - Program
+     - P-384
+     - P-521
+   * - ECDSA_SIGN
+     - 230,000
+     - 380,000
+   * - ECDSA_VERIFY
+     - 200,000
+     - 560,000
+   * - EC_KEYGEN
+     - 190,000
+     - 330,000
+   * - ECDH
+     - 190,000
+     - 330,000
+   * - KEY_LOAD
+     - 16
+     - 16
+
+The cycle counts are those of the ROM's program table and are measured at the
+engine ports by ``make test-engine-sign`` (sign) and ``make test-engine-ec``
+(the others). The dispatcher's staging and unload come on top of them. A
+KEY_LOAD program only ends, because the key is range checked while it is
+staged.
 
 RSA CRT sign
 ~~~~~~~~~~~~

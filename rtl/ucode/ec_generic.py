@@ -1,4 +1,4 @@
-"""ECDSA verify, key generation and ECDH on a NIST curve of any size, one source per curve.
+"""ECDSA sign and verify, key generation and ECDH on a NIST curve, one source per curve.
 
 The point formulas, the table build, the on-curve check and the inversions are
 subroutines over fixed registers, which keeps a curve's programs short in the ROM
@@ -56,7 +56,7 @@ def packed(c, base):
 
 
 class Programs:
-    """The three programs of one curve, sharing their registers and subroutines."""
+    """The four programs of one curve, sharing their registers and subroutines."""
 
     def __init__(self, asm, c):
         self.asm = asm
