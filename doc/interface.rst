@@ -545,16 +545,16 @@ context beside the working registers.
      - P-521
    * - ECDSA_SIGN
      - 230,000
-     - 380,000
+     - 600,000
    * - ECDSA_VERIFY
      - 200,000
-     - 560,000
+     - 900,000
    * - EC_KEYGEN
      - 190,000
-     - 330,000
+     - 530,000
    * - ECDH
      - 190,000
-     - 330,000
+     - 530,000
    * - KEY_LOAD
      - 16
      - 16

@@ -17,7 +17,7 @@ test-engine-ec:
 	@mkdir -p $(ENGINE_EC_DIR)
 	@BUILD=$(BUILD) scripts/run_test.sh $@ bash -c 'set -o pipefail && $(ENGINE_EC_BUILD_CMD) && \
 	  $(ENGINE_EC_DIR)/sim/msl_engine_ec_tb +seed=$(ENGINE_EC_SEED) +random_jobs=1 +sizes=$(ENGINE_EC_SIZES) \
-	    +verilator+rand+reset+2 +verilator+seed+$(ENGINE_EC_SEED) \
+	    +verilator+rand+reset+2 +verilator+seed+$(ENGINE_EC_SEED) +verilator+error+limit+1000 \
 	    | tee $(ENGINE_EC_DIR)/sim.log && \
 	  failures=$$(grep -c "Assertion failed" $(ENGINE_EC_DIR)/sim.log); \
 	  if [ "$$failures" -eq 0 ]; then echo "TEST ec_assertions PASS"; \
@@ -29,7 +29,7 @@ test-engine-ec-sweep:
 	@mkdir -p $(ENGINE_EC_DIR)
 	@BUILD=$(BUILD) scripts/run_test.sh $@ bash -c 'set -o pipefail && $(ENGINE_EC_BUILD_CMD) && \
 	  $(ENGINE_EC_DIR)/sim/msl_engine_ec_tb +seed=$(ENGINE_EC_SEED) +random_jobs=64 +sizes=$(ENGINE_EC_SIZES) \
-	    +verilator+rand+reset+2 +verilator+seed+$(ENGINE_EC_SEED) \
+	    +verilator+rand+reset+2 +verilator+seed+$(ENGINE_EC_SEED) +verilator+error+limit+1000 \
 	    | tee $(ENGINE_EC_DIR)/sweep.log && \
 	  failures=$$(grep -c "Assertion failed" $(ENGINE_EC_DIR)/sweep.log); \
 	  if [ "$$failures" -eq 0 ]; then echo "TEST ec_sweep_assertions PASS"; \

@@ -137,25 +137,25 @@ package msl_ucode_pkg;
           op: opcode_e'(8'h01),
           size: size_e'(8'h02),
           entry: pc_t'(4935),
-          length: 380000
+          length: 600000
       },  // ECDSA_SIGN_P521
       '{
           op: opcode_e'(8'h02),
           size: size_e'(8'h02),
           entry: pc_t'(5037),
-          length: 560000
+          length: 900000
       },  // ECDSA_VERIFY_P521
       '{
           op: opcode_e'(8'h03),
           size: size_e'(8'h02),
           entry: pc_t'(5142),
-          length: 330000
+          length: 530000
       },  // EC_KEYGEN_P521
       '{
           op: opcode_e'(8'h04),
           size: size_e'(8'h02),
           entry: pc_t'(5196),
-          length: 330000
+          length: 530000
       },  // ECDH_P521
       '{
           op: opcode_e'(8'h06),

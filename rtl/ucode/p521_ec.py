@@ -4,10 +4,10 @@ import ec_generic
 
 # Cycles from start to done, the work is padded to this
 PROGRAMS = [
-    ("ECDSA_SIGN", "P521", 380000, "sign"),
-    ("ECDSA_VERIFY", "P521", 560000, "verify"),
-    ("EC_KEYGEN", "P521", 330000, "keygen"),
-    ("ECDH", "P521", 330000, "ecdh"),
+    ("ECDSA_SIGN", "P521", 600000, "sign"),
+    ("ECDSA_VERIFY", "P521", 900000, "verify"),
+    ("EC_KEYGEN", "P521", 530000, "keygen"),
+    ("ECDH", "P521", 530000, "ecdh"),
 ]
 FIRST_SLOT = 24
 
