@@ -544,7 +544,7 @@ context beside the working registers.
      - P-384
      - P-521
    * - ECDSA_SIGN
-     - 230,000
+     - 260,000
      - 600,000
    * - ECDSA_VERIFY
      - 200,000

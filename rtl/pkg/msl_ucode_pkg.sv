@@ -113,7 +113,7 @@ package msl_ucode_pkg;
           op: opcode_e'(8'h01),
           size: size_e'(8'h01),
           entry: pc_t'(4189),
-          length: 230000
+          length: 260000
       },  // ECDSA_SIGN_P384
       '{
           op: opcode_e'(8'h02),
