@@ -117,7 +117,57 @@ def p256_constants():
         ("C_FOLD_M", fold_mod, "2^320 - 1, exact 320-bit products"),
         ("C_FOLD_NINV", word_ninv(fold_mod), ""),
         ("C_P256_FOLD_DR", delta * fold_r % fold_mod, "(2^256 - (n - 1)) R mod (2^320 - 1)"),
+        ("C_P256_P_MINUS_N", p - n, "p - n, bound of the second verify compare"),
     ]
+    return constants
+
+
+def nist_constants(name, words, p, n, b, gx, gy):
+    """Montgomery-form values of a NIST curve for the programs built by rtl/ucode/ec_generic.py."""
+    r = mont_r(words)
+    return [
+        (f"C_{name}_P_NINV", word_ninv(p), "-p^-1 mod 2^64"),
+        (f"C_{name}_P_R", r % p, "R mod p, Montgomery one"),
+        (f"C_{name}_P_R2", r * r % p, "R^2 mod p"),
+        (f"C_{name}_B", b * r % p, "b, Montgomery form"),
+        (f"C_{name}_GX", gx * r % p, "G, Montgomery form"),
+        (f"C_{name}_GY", gy * r % p, ""),
+        (f"C_{name}_N_NINV", word_ninv(n), "-n^-1 mod 2^64"),
+        (f"C_{name}_N_R2", r * r % n, "R^2 mod n"),
+        (f"C_{name}_P_M2", p - 2, "p - 2, inversion exponent"),
+        (f"C_{name}_N_M2", n - 2, "n - 2, inversion exponent"),
+        (f"C_{name}_P_MINUS_N", p - n, "p - n, bound of the second verify compare"),
+    ] + nonce_constants(name, words, n)
+
+
+def nonce_constants(name, words, n):
+    """Reduction of a nonce seed of words + 1 words modulo n - 1, exact in the fold domain.
+
+    The fold domain is arithmetic modulo 2^(64 (words + 1)) - 1, where products below
+    the modulus are exact and a product by 2^k is a rotation. The seed lo + hi 2^(64 words)
+    becomes lo + hi (2^(64 words) mod (n - 1)). When n is shorter than its words, as at
+    P-521, the sum is split at the top bit of n by a rotation and folded once more.
+    """
+    fold_words = words + 1
+    fold_mod = (1 << (WORD_BITS * fold_words)) - 1
+    fold_r = mont_r(fold_words)
+    bits = n.bit_length()
+    constants = [
+        (f"C_{name}_N_M1", n - 1, "n - 1, modulus of the nonce reduction"),
+        (f"C_FOLD{fold_words}_M", fold_mod, f"2^{WORD_BITS * fold_words} - 1, fold domain"),
+        (f"C_FOLD{fold_words}_NINV", word_ninv(fold_mod), ""),
+        (f"C_{name}_FOLD_DR", pow(2, WORD_BITS * words, n - 1) * fold_r % fold_mod,
+         f"(2^{WORD_BITS * words} mod (n - 1)) R"),
+    ]
+    shift = WORD_BITS * words - bits
+    if shift:
+        constants += [
+            (f"C_{name}_FOLD_UP", (1 << shift) * fold_r % fold_mod, f"2^{shift} R"),
+            (f"C_{name}_FOLD_DOWN", pow(2, WORD_BITS * fold_words - shift, fold_mod) * fold_r
+             % fold_mod, f"2^-{shift} R"),
+            (f"C_{name}_FOLD_DT", ((1 << bits) - (n - 1)) * fold_r % fold_mod,
+             f"(2^{bits} - (n - 1)) R"),
+        ]
     return constants
 
 
@@ -125,14 +175,14 @@ def p384_constants():
     return [
         ("C_P384_P", P384_P, "field prime p"),
         ("C_P384_N", P384_N, "group order n"),
-    ]
+    ] + nist_constants("P384", 6, P384_P, P384_N, P384_B, P384_GX, P384_GY)
 
 
 def p521_constants():
     return [
         ("C_P521_P", P521_P, "field prime p"),
         ("C_P521_N", P521_N, "group order n"),
-    ]
+    ] + nist_constants("P521", 9, P521_P, P521_N, P521_B, P521_GX, P521_GY)
 
 
 def x25519_constants():

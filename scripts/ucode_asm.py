@@ -3,7 +3,9 @@
 
 A program source is a Python file that defines PROGRAM (opcode and size names),
 LENGTH (cycles from start to done), FIRST_SLOT (first free register slot) and
-build(asm), which emits the program through the Asm methods below.
+build(asm), which emits the program through the Asm methods below. A source may
+instead list several programs that share its code in PROGRAMS, each with its
+entry label.
 """
 
 import argparse
@@ -471,6 +473,17 @@ def load_source(path):
     return module
 
 
+def entries(module):
+    """(opcode, size, length, entry label) of every program a source defines.
+
+    A source with one program gives PROGRAM and LENGTH and starts at its first
+    instruction. A source that shares code between programs lists PROGRAMS instead.
+    """
+    if hasattr(module, "PROGRAMS"):
+        return module.PROGRAMS
+    return [(module.PROGRAM[0], module.PROGRAM[1], module.LENGTH, None)]
+
+
 def assemble(sources):
     """Assemble every source into one ROM; return (code, programs)."""
     code = []
@@ -485,9 +498,10 @@ def assemble(sources):
             if ins.kind == "CTL" and ins.op in ("JMP", "CALL", "LOOP", "JMP_IF"):
                 ins.f["target"] += base
         code += asm.code
-        programs.append({"name": module.PROGRAM[0] + "_" + module.PROGRAM[1],
-                         "op": OPCODES[module.PROGRAM[0]], "size": SIZES[module.PROGRAM[1]],
-                         "entry": base, "length": module.LENGTH, "asm": asm})
+        for op, size, length, label in entries(module):
+            programs.append({"name": op + "_" + size, "op": OPCODES[op], "size": SIZES[size],
+                             "entry": base + (asm.labels[label] if label else 0), "base": base,
+                             "length": length, "asm": asm})
     assert len(code) <= (1 << PC_BITS), "microcode ROM full"
     return code, programs
 
@@ -499,7 +513,7 @@ def emit_labels(programs):
         asm = prog["asm"]
         for name, pc in sorted(asm.labels.items()):
             lines.append(f"  localparam int unsigned LABEL_{prog['name']}_{name.upper()} = "
-                         f"{prog['entry'] + pc};")
+                         f"{prog['base'] + pc};")
         for name, addr in sorted(asm.regs.items()):
             lines.append(f"  localparam int unsigned REG_{prog['name']}_{name.upper()} = {addr};")
     return lines
@@ -601,8 +615,8 @@ def main():
     with open(args.out, "w", encoding="ascii") as handle:
         handle.write(emit(code, programs, args.sources, args.labels))
     for prog in programs:
-        print(f"{prog['name']}: entry {prog['entry']}, {len(prog['asm'].code)} instructions",
-              file=sys.stderr)
+        print(f"{prog['name']}: entry {prog['entry']}, {len(prog['asm'].code)} instructions "
+              "in its source", file=sys.stderr)
 
 
 if __name__ == "__main__":
