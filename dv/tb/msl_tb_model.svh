@@ -43,7 +43,7 @@ class msl_tb_model;
 
   function bit implemented(bit [7:0] opcode, bit [7:0] size);
     if (all_programs) return 1;
-    return (opcode == 8'h01 || opcode == 8'h08) && size == 8'h00;
+    return !(opcode == 8'h08 && is_rsa(size));  // RSA keys are not staged for KEY_LOAD yet
   endfunction
 
   static function int field_bytes(bit [7:0] size);
