@@ -20,7 +20,13 @@ function bit full_run(int curve);
   return all_curves || curve == CURVE_P256;
 endfunction
 
+// The long test "curves" runs three tests on one reset, because a second
+// start() would measure READY from the first release of reset.
+bit ops_started;
+
 task ops_start();
+  if (ops_started) return;
+  ops_started = 1;
   model.all_programs = 1;
   if (!$test$plusargs("MAX_CYCLES")) max_cycles = 40_000_000;
   start();
