@@ -140,7 +140,8 @@ module msl_dispatch_decode
         want_in  = len_2 + 13'd4;
         want_out = len_1;
       end
-      OP_KEY_LOAD: want_in = is_rsa(size) ? len_3 + (len_1 >> 1) + 13'd4 : len_1;  // RSA: N, e, five halves
+      OP_KEY_LOAD:
+      want_in = is_rsa(size) ? len_3 + (len_1 >> 1) + 13'd4 : len_1;  // RSA: N, e, five halves
       default: ;
     endcase
   end
