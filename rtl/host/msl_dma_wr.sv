@@ -81,9 +81,10 @@ module msl_dma_wr
     for (int port = 0; port < NUM_PORTS; port++) begin
       discard[port] = func_hit(kill_valid, kill_all, kill_func, req_func[port]);
     end
-    // A completion write of a reset function is held rather than dropped,
-    // because its client waits for a response to every request it gets
-    // accepted. The queue manager withdraws it on an FLR.
+    // A completion write of a reset function is held, and the queue manager
+    // withdraws it on an FLR. A result write of a reset function is taken
+    // and goes out with zero strobes, because the unloader sends the words of
+    // every request it has presented.
     qm_valid = req_valid[PORT_QM] && !discard[PORT_QM];
     grant = '0;
     if (qm_valid && (!req_valid[PORT_DISPATCH] || (last_grant == PORT_DISPATCH))) begin
@@ -96,7 +97,7 @@ module msl_dma_wr
 
   assign accept = split_ready && (grant != '0);
   assign accept_port = grant[PORT_DISPATCH];
-  assign accept_keep = accept && !discard[accept_port];
+  assign accept_keep = accept;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -111,7 +112,6 @@ module msl_dma_wr
   logic       split_busy;
   split_tag_t split_tag;
   logic       split_kill;
-  logic       split_drop;
   logic       burst_valid;
   logic       burst_ready;
   addr_t      burst_addr;
@@ -130,10 +130,9 @@ module msl_dma_wr
           id: req_id[accept_port]
       };
 
-  // Bursts of a reset function that were not yet issued are dropped, except a
-  // completion write, which goes out with zero strobes and is answered
+  // Bursts of a reset function that were not yet issued still go out, with
+  // zero strobes, so every word a client sends has its burst
   assign split_kill = func_hit(kill_valid, kill_all, kill_func, split_tag.func);
-  assign split_drop = split_kill && (split_tag.port != PORT_QM);
 
   msl_dma_split #(
       .META_BITS($bits(split_tag_t))
@@ -147,7 +146,7 @@ module msl_dma_wr
       .in_tag   (accept_tag),
       .busy     (split_busy),
       .tag      (split_tag),
-      .drop     (split_drop),
+      .drop     (1'b0),
       .out_valid(burst_valid),
       .out_ready(burst_ready),
       .out_addr (burst_addr),

@@ -44,7 +44,6 @@ module msl_dma_wr_align
   burst_len_t        beat_in_burst;
   beats_t            beat_index;
   logic              zero;
-  logic              skip_words;
 
   logic       [63:0] window_word   [3];
   logic       [ 2:0] filled;
@@ -59,11 +58,10 @@ module msl_dma_wr_align
   logic              formed_valid;
   logic              formed_take;
 
-  // The words of a completion write are taken even when its beats go out
-  // with zero strobes, because the queue manager sends them whatever
-  // happens and the next completion must not pick them up.
+  // The words of a burst of a reset function are taken even though its beats
+  // go out with zero strobes, because the client sends them whatever happens
+  // and the next burst of that port must not pick them up.
   assign zero = func_hit(kill_valid, kill_all, kill_func, func);
-  assign skip_words = zero && (port != PORT_QM);
   assign burst_ready = !record_valid;
   assign last_in_burst = (beat_in_burst == len - burst_len_t'(1));
 
@@ -73,13 +71,13 @@ module msl_dma_wr_align
     end
     fill_open = (filled != 3'b111);
     fill_slot = !filled[0] ? 2'd0 : (!filled[1] ? 2'd1 : 2'd2);
-    fill_zero = record_valid && !skip_words && fill_open && !need[fill_slot];
+    fill_zero = record_valid && fill_open && !need[fill_slot];
     data_ready = '0;
-    data_ready[port] = record_valid && !skip_words && fill_open && need[fill_slot];
+    data_ready[port] = record_valid && fill_open && need[fill_slot];
     fill_word = data_ready[port] && data_valid[port];
   end
 
-  assign fire = record_valid && (skip_words || !fill_open) && (!formed_valid || formed_take);
+  assign fire = record_valid && !fill_open && (!formed_valid || formed_take);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

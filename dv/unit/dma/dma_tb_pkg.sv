@@ -617,8 +617,7 @@ package dma_tb_pkg;
     int data_pct = 75;
     int requests_done;
     int errors_seen;
-    // The queue manager's port: a reset function's requests are answered too,
-    // and its words are sent whatever happens
+    // The queue manager's port: a reset function's requests are answered too
     bit answers_voided;
     int voided_answers;
 
@@ -729,25 +728,22 @@ package dma_tb_pkg;
         for (int index = pending.size() - 1; index >= 0; index--) begin
           if (kill_all || pending[index].func == kill_func) pending.delete(index);
         end
-        for (int index = sending.size() - 1; index >= 0 && !answers_voided; index--) begin
-          if (kill_all || sending[index].func == kill_func) begin
-            if (index == 0) word_shown = 0;
-            sending.delete(index);
-          end
-        end
       end
 
       if (vif.req_valid && vif.req_ready) begin
         presenting = 0;
+        // A result write taken during a reset of its function still goes out,
+        // with zero strobes and no response
         if (answers_voided && kill_active && (kill_all || cur.func == kill_func))
           rep.fail($sformatf("%s: request at %h of a reset function accepted", name, cur.addr));
-        if (!(kill_active && (kill_all || cur.func == kill_func))) begin
+        begin
           burst_t bursts[$];
           make_words(cur);
           cur.expect_err = mem.range_bad(cur.first_beat(), cur.last_beat());
           for (longint unsigned a = cur.first_beat() - 16; a < cur.last_beat() + 32; a++) begin
             cur.prior[a] = mem.read_byte(a);
           end
+          cur.voided = kill_active && (kill_all || cur.func == kill_func);
           open[cur.id].push_back(cur);
           sending.push_back(cur);
           split_request(cur.addr, cur.bytes, cur.id, cur.func, bursts);
