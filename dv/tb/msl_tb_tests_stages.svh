@@ -59,6 +59,7 @@ localparam int OTHER = 9;
 localparam bit [63:0] BUFFER_OFFSET = 64'h4000_0000;
 
 int worst_flr_latency;
+bit [15:0] saved_generation[32];  // read ahead of a case that cannot wait for the reads
 string worst_flr_case = "none";
 msl_tb_job load_job;
 longint load_compute_cycles = -1;
@@ -289,10 +290,11 @@ task victim_again(string what);
 endtask
 
 // One FLR of the victim function with its job at a known stage
-task flr_case(string what, msl_tb_job job, bit untouched = 1);
+task flr_case(string what, msl_tb_job job, bit untouched = 1, bit generations_read = 0);
   bit [15:0] generation[32];
   bit [63:0] mask = 64'h1 << VICTIM;
-  slot_generations(mask, generation);
+  if (generations_read) generation = saved_generation;
+  else slot_generations(mask, generation);
   reset_functions(mask, what);
   check_after_reset(mask, generation, what);
   if (untouched && job.desc.out_len != 0) check_untouched(job, what);
@@ -385,9 +387,12 @@ task t_flr_stages();
         // A load whose slot has turned VALID before the FLR reaches the key
         // store keeps SUCCESS. That moment cannot be seen at the ports, so
         // either status is taken, and the slot must be empty afterwards.
+        // The slot generations are read first, because reading them takes
+        // longer than the load has left.
+        slot_generations(64'h1 << VICTIM, saved_generation);
         start_load(4, (64'h1 << VICTIM) | 64'h1, 8'h0D, "KEY_LOAD");
         load_job.allowed.push_back(8'h00);
-        flr_case("KEY_LOAD computing its constants", load_job);
+        flr_case("KEY_LOAD computing its constants", load_job, 1, 1);
         begin
           msl_tb_job jobs[$];
           jobs.push_back(load_job);
@@ -640,11 +645,14 @@ task t_tamper_stages();
   end
   tamper_case(jobs, "running on every engine and waiting for a context");
 
-  // KEY_LOAD computing its constants
-  start_load(4, 64'h1, 8'h0E, "tamper during KEY_LOAD");
+  // KEY_LOAD computing its constants. The slot generations are read first,
+  // because reading them takes longer than the load has left. The load may
+  // end SUCCESS only if its completion was on the bus before the tamper.
+  slot_generations(1, saved_generation);
+  start_load(4, 64'h1, 8'h00, "tamper during KEY_LOAD");
   jobs.delete();
   jobs.push_back(load_job);
-  tamper_case(jobs, "KEY_LOAD computing its constants");
+  tamper_case(jobs, "KEY_LOAD computing its constants", 0, 1);
 
   // completion write in flight, with a job that needs no engine
   mem.add_slow_write(cq_base_of(f, 5), cq_base_of(f, 5) + 64'h1000, 700);
@@ -676,21 +684,76 @@ task t_tamper_stages();
   drain();
 endtask
 
+// The tamper rule at the ports. Tamper set by the testbench in cycle
+// raised_at is first sampled by the design in the next cycle, which the
+// memory model numbers raised_at + 1. With AWREADY always high the AW
+// handshake is the first AWVALID cycle of the completion.
+function void check_tamper_rule(msl_tb_job job, bit [7:0] own[$], longint raised_at,
+                                string what);
+  msl_tb_burst cpl = null;
+  bit kept = 0;
+  if (!job.done || job.cpl_aw_cycle < 0) return;
+  foreach (mem.log[i])
+  if (mem.log[i].is_write && mem.log[i].id == 0 && mem.log[i].accept_cycle == job.cpl_aw_cycle)
+    cpl = mem.log[i];
+  if (cpl == null) begin
+    msl_tb_report::error($sformatf("%s: completion write of %s not in the log", what, job.describe()));
+    return;
+  end
+  foreach (own[k]) if (own[k] == job.status) kept = 1;
+  if (mem.aw_ready_pct == 100 && cpl.accept_cycle >= raised_at + 1) begin
+    if (job.status != 8'h0E)
+      msl_tb_report::error($sformatf(
+                           "%s: %s completed %s with its AW %0d cycles after tamper rose",
+                           what,
+                           job.describe(),
+                           status_name(job.status),
+                           cpl.accept_cycle - raised_at - 1
+                           ));
+  end else if (cpl.shown.size() > 0 && cpl.shown[0] <= raised_at && !kept) begin
+    msl_tb_report::error($sformatf(
+                         "%s: %s completed %s, its W beat was valid before tamper rose",
+                         what,
+                         job.describe(),
+                         status_name(job.status)
+                         ));
+  end
+endfunction
+
 // Raise tamper with the given jobs in flight, check the block while it is
 // high, then lower it and check that the block works again. A long case also
 // runs an inline-key sign to its end while tamper is high.
-task tamper_case(msl_tb_job in_flight[$], string what, bit long_case = 0);
+task tamper_case(msl_tb_job in_flight[$], string what, bit long_case = 0,
+                 bit generations_read = 0);
   msl_tb_job during[$];
   msl_tb_job after[$];
   bit [15:0] generation[32];
   bit [31:0] value;
-  slot_generations(1, generation);
+  bit [7:0] own[$];
+  int own_first[$];
+  longint raised_at;
+  if (generations_read) generation = saved_generation;
+  else slot_generations(1, generation);
+
+  // Every job in flight may end TAMPER or with its own status until the
+  // rule is applied to its completion write below.
+  foreach (in_flight[i]) begin
+    own_first.push_back(own.size());
+    foreach (in_flight[i].allowed[k]) own.push_back(in_flight[i].allowed[k]);
+    if (!in_flight[i].allows(8'h0E)) in_flight[i].allowed.push_back(8'h0E);
+  end
+  own_first.push_back(own.size());
   ep.tamper = 1;
+  raised_at = cycle;
   cycles(2);
   host.expect_reg(reg_addr(0, REG_BLOCK_STATUS), 32'h3, 32'h3, $sformatf("%s: BLOCK_STATUS", what));
   host.wait_jobs(in_flight, 20_000, $sformatf("tamper, %s", what));
-  foreach (in_flight[i])
+  foreach (in_flight[i]) begin
+    bit [7:0] mine[$];
+    for (int k = own_first[i]; k < own_first[i+1]; k++) mine.push_back(own[k]);
+    check_tamper_rule(in_flight[i], mine, raised_at, what);
     if (in_flight[i].status == 8'h0E && !long_case) check_untouched(in_flight[i], what);
+  end
   for (int s = 0; s < 32; s++) model.zeroize(s);
   for (int s = 0; s < 32; s++) begin
     bit [15:0] now;
