@@ -2,6 +2,8 @@
 package msl_rot_tb_pkg;
   import msl_pkg::*;
 
+  `include "msl_ossl_point.svh"
   `include "msl_tb_base.svh"
+  `include "msl_tb_ref.svh"
   `include "msl_tb_model.svh"
 endpackage

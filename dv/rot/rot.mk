@@ -5,7 +5,8 @@ ROT_TB_DIR := $(BUILD)/rot
 ROT_VFLAGS := --binary --timing --assert -O2 -LDFLAGS -lcrypto -j $(JOBS) \
               -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
               --x-assign unique --x-initial unique -Wno-fatal -Irtl/pkg -Idv/common -Idv/tb
-ROT_TB_SOURCES := dv/common/msl_ossl_pkg.sv dv/common/msl_ossl_dpi.c dv/rot/msl_rot_tb_pkg.sv \
+ROT_TB_SOURCES := dv/common/msl_ossl_pkg.sv dv/common/msl_ossl_dpi.c dv/common/msl_ossl_point.c \
+                  dv/rot/msl_rot_tb_pkg.sv \
                   dv/rot/msl_rot_tb_top.sv
 
 TESTS += test-rot
