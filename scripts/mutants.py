@@ -5,10 +5,12 @@ import concurrent.futures
 import csv
 import os
 import re
+import resource
 import shutil
 import signal
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -126,12 +128,12 @@ def draw(args):
     print(f"{len(picked)} rows added, {len(rows)} in the table")
 
 
-def run_one(row, build, baseline, make_jobs=2):
-    work = Path(build) / f"m{row['id']}"
+def copy_mutated(row, work, items=("rtl", "dv", "scripts", "syn", "Makefile")):
+    """Copy the tree into work and apply the row; False when its line is gone."""
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
-    for item in ("rtl", "dv", "scripts", "syn", "Makefile"):
+    for item in items:
         source = ROOT / item
         if source.is_dir():
             shutil.copytree(source, work / item)
@@ -145,11 +147,18 @@ def run_one(row, build, baseline, make_jobs=2):
         matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
         matches = [i for i in matches if abs(i - index) <= 40]
         if not matches:
-            return row, "FAIL line gone, the row must be redrawn"
+            return False
         index = min(matches, key=lambda i: abs(i - index))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
+    return True
+
+
+def run_one(row, build, baseline, make_jobs=2):
+    work = Path(build) / f"m{row['id']}"
+    if not copy_mutated(row, work):
+        return row, "FAIL line gone, the row must be redrawn"
     process = subprocess.Popen(["make", "--no-print-directory", row["test"], "BUILD=build", f"JOBS={make_jobs}"],
                                cwd=work, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
                                start_new_session=True)
@@ -209,6 +218,161 @@ def run(args):
             print(f"TEST mutant-{row['id']}-{row['unit']} {verdict}")
 
 
+# EQUIVALENCE PROOFS
+EQUIV_DIR = ROOT / "dv" / "mutants" / "equiv"
+EQUIV_SECONDS = int(os.environ.get("EQUIV_SECONDS", "600"))
+EQUIV_MEMORY = 3 * 1024 ** 3
+PORT = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\S+)\s*$")
+
+
+def equiv_settings(row_id):
+    with (EQUIV_DIR / "rows.tsv").open() as handle:
+        for entry in csv.DictReader((l for l in handle if not l.startswith("#")), delimiter="\t"):
+            if entry["id"] == row_id:
+                return entry
+    return None
+
+
+def limited():
+    resource.setrlimit(resource.RLIMIT_AS, (EQUIV_MEMORY, EQUIV_MEMORY))
+    os.nice(5)
+
+
+def tool(command, cwd, log, seconds):
+    with open(log, "w") as handle:
+        process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                   preexec_fn=limited, start_new_session=True)
+        try:
+            return process.wait(timeout=seconds)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+def prepare_side(tree, top, name, work, seconds):
+    """Elaborate one copy of the unit flat, with every register as an extra output."""
+    script = work / f"{name}.ys"
+    script.write_text(
+        f"read_slang --top {top} -f rtl/msl_pke.f\n"
+        f"hierarchy -top {top}\nprep -top {top}\nflatten\nmemory_map\nsetundef -zero\nopt_clean\nhierarchy -top {top}\n"
+        f"tee -q -o {work / (name + '_ports.txt')} portlist\n"
+        f"expose -dff w:*\n"
+        f"tee -q -o {work / (name + '_exposed.txt')} portlist\n"
+        f"rename {top} equiv_{name}\nwrite_rtlil {work / (name + '.il')}\n")
+    return tool(["yosys", "-q", "-s", str(script)], tree, work / f"{name}.log", seconds)
+
+
+def read_ports(path):
+    ports = {}
+    for line in path.read_text().splitlines():
+        if not line.strip() or line.startswith("module") or line.strip() == "endmodule":
+            continue
+        match = PORT.match(line)
+        if not match:
+            raise ValueError(f"unparsed port line in {path.name}: {line!r}")
+        direction, high, low, name = match.groups()
+        width = abs(int(high) - int(low)) + 1 if high is not None else 1
+        ports[name.lstrip("\\")] = (direction, width)
+    return ports
+
+
+def escaped(name):
+    return name if re.fullmatch(r"[A-Za-z_]\w*", name) else f"\\{name} "
+
+
+def is_free(name, free):
+    return any(name == f or name.startswith(f + "[") or name.startswith(f + ".") for f in free)
+
+
+def wrapper(ports, exposed, free, checks):
+    """Both copies on the same inputs, reset in the first cycle, outputs and registers compared."""
+    inputs = [n for n, (d, _) in ports.items() if d == "input"]
+    outputs = [n for n, (d, _) in exposed.items() if d == "output"]
+    lines = ["module equiv_top (", ",\n".join(
+        f"    input wire [{ports[n][1] - 1}:0] {escaped(n)}" for n in inputs), ");"]
+    names = {}
+    for index, name in enumerate(outputs):
+        names[name] = re.sub(r"\W", "_", name) if is_free(name, free) else f"port{index}"
+        lines.append(f"  wire [{exposed[name][1] - 1}:0] ref_{names[name]}, mut_{names[name]};  // {name}")
+    for side in ("ref", "mut"):
+        connections = [f".{escaped(n)}({escaped(n)})" for n in inputs]
+        connections += [f".{escaped(n)}({side}_{names[n]})" for n in outputs]
+        lines.append(f"  equiv_{side} {side}_unit (\n    " + ",\n    ".join(connections) + ");")
+    lines += ["  reg init = 1'b1;", "  always @(posedge clk) init <= 1'b0;",
+              "  always @* if (init) assume (!rst_n);", "  always @* if (!init) begin"]
+    lines += [f"    assert (ref_{names[n]} == mut_{names[n]});" for n in outputs if not is_free(n, free)]
+    lines.append("  end")
+    # Registers without a reset power up alike in both copies, except the free ones
+    lines.append("  always @* if (init) begin")
+    lines += [f"    assume (ref_{names[n]} == mut_{names[n]});" for n in outputs
+              if n not in ports and not is_free(n, free)]
+    lines.append("  end")
+    if checks:
+        lines.append(checks)
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
+
+
+def equiv_one(row, build):
+    started = time.monotonic()
+    settings = equiv_settings(row["id"])
+    if settings is None:
+        return "FAIL no proof settings for this row"
+    work = (Path(build) / f"m{row['id']}").resolve()
+    tree = work / "tree"
+    work.mkdir(parents=True, exist_ok=True)
+    if not copy_mutated(row, tree, items=("rtl",)):
+        return "FAIL line gone, the row must be redrawn"
+    top = settings.get("top", "-")
+    if top in ("-", "", None):
+        top = re.search(r"^module\s+(\w+)", (tree / row["file"]).read_text(), re.M).group(1)
+    free = [f for f in settings["free"].split(",") if f and f != "-"]
+    for name, source in (("ref", ROOT), ("mut", tree)):
+        code = prepare_side(source, top, name, work, EQUIV_SECONDS)
+        if code != 0:
+            return f"FAIL {name} copy of {top} does not elaborate, see {work / (name + '.log')}"
+    ports = read_ports(work / "ref_ports.txt")
+    exposed = read_ports(work / "ref_exposed.txt")
+    if read_ports(work / "mut_ports.txt") != ports or read_ports(work / "mut_exposed.txt") != exposed:
+        return "FAIL the two copies differ in ports or register names"
+    for name in free:
+        if not any(is_free(n, [name]) for n in exposed):
+            return f"FAIL free register {name} not found"
+    if "clk" not in ports or "rst_n" not in ports:
+        return f"FAIL {top} has no clk and rst_n inputs"
+    checks_file = EQUIV_DIR / f"m{row['id']}.sv"
+    checks = checks_file.read_text() if checks_file.exists() else ""
+    (work / "equiv_top.sv").write_text(wrapper(ports, exposed, free, checks))
+    (work / "equiv.sby").write_text(
+        "[options]\nmode prove\n"
+        f"depth {settings['depth']}\ntimeout {EQUIV_SECONDS}\n\n"
+        f"[engines]\n{settings.get('engine') or 'smtbmc yices'}\n\n"
+        "[script]\nread_rtlil ref.il\nread_rtlil mut.il\nread_verilog -formal -sv equiv_top.sv\n"
+        "prep -top equiv_top\n\n"
+        f"[files]\n{work / 'ref.il'}\n{work / 'mut.il'}\n{work / 'equiv_top.sv'}\n")
+    code = tool(["sby", "-f", "equiv.sby"], work, work / "sby.log", EQUIV_SECONDS + 60)
+    seconds = time.monotonic() - started
+    status = (work / "equiv" / "status").read_text().split() if (work / "equiv" / "status").exists() else []
+    if code is None:
+        return f"FAIL wall-clock time-out after {seconds:.0f} s"
+    if code == 0 and status[:1] == ["PASS"]:
+        return f"PASS proved equivalent at the ports of {top} in {seconds:.0f} s, depth {settings['depth']}"
+    return f"FAIL proof {' '.join(status) or 'ended without status'} (exit {code}) after {seconds:.0f} s, see {work / 'sby.log'}"
+
+
+def equiv(args):
+    rows = {r["id"]: r for r in read_table()}
+    for row_id in args.rows:
+        if row_id not in rows:
+            print(f"TEST mutant-equiv-{row_id} FAIL no row with this id")
+            continue
+        try:
+            verdict = equiv_one(rows[row_id], args.build)
+        except (OSError, ValueError, AttributeError) as error:
+            verdict = f"FAIL {error}"
+        print(f"TEST mutant-equiv-{row_id} {verdict}", flush=True)
+
 def rules(args):
     """Make rules with one goal per active row, each after the run of its own bench."""
     selected = active_rows()
@@ -237,8 +401,11 @@ def main():
     r.add_argument("--make-jobs", type=int, default=2, help="Verilator build jobs of each mutant")
     r.add_argument("--ids", nargs="*", help="run only these rows")
     sub.add_parser("rules")
+    e = sub.add_parser("equiv")
+    e.add_argument("rows", nargs="+", help="table rows to prove equivalent to the original")
+    e.add_argument("--build", default="build/mutants/equiv")
     args = parser.parse_args()
-    {"draw": draw, "run": run, "rules": rules}[args.command](args)
+    {"draw": draw, "run": run, "rules": rules, "equiv": equiv}[args.command](args)
 
 
 if __name__ == "__main__":
