@@ -5,7 +5,6 @@
 // Widths of the gated fields
 `define MSL_CT_FWD_BITS ($bits(msl_pkg::mul_cmd_t) + 5)
 `define MSL_CT_ACCESS_BITS (msl_pkg::CTX_ADDR_BITS + msl_pkg::CTX_BANKS)
-`define MSL_CT_ROW_BITS $clog2(msl_pkg::CTX_WORDS / msl_pkg::CTX_BANKS)
 
 // Job control, sequencer fetch and issue, unit handshakes and scoreboard events,
 // digit and forwarding handshakes, modulus cache reads and the RAM ports with grants
@@ -38,13 +37,13 @@
     P.wr_req, P.wr_req ? {P.wr_addr, P.wr_mask} : (`MSL_CT_ACCESS_BITS)'(0), P.wr_gnt
 
 // Enables and rows of every operand RAM bank, one field per context and bank
-`define MSL_CT_BANKS(NAME, E) \
-  logic [msl_pkg::NUM_CTX-1:0][msl_pkg::CTX_BANKS-1:0][2*`MSL_CT_ROW_BITS+1:0] NAME; \
+`define MSL_CT_BANKS(NAME, E, ROW_BITS) \
+  logic [msl_pkg::NUM_CTX-1:0][msl_pkg::CTX_BANKS-1:0][2*(ROW_BITS)+1:0] NAME; \
   for (genvar c = 0; c < msl_pkg::NUM_CTX; c++) begin : g_``NAME``_ctx \
     for (genvar b = 0; b < msl_pkg::CTX_BANKS; b++) begin : g_bank \
       assign NAME[c][b] = { \
-          E.u_opram.bank_rd_en[c][b], E.u_opram.bank_rd_en[c][b] ? E.u_opram.bank_rd_row[c][b] : (`MSL_CT_ROW_BITS)'(0), \
-          E.u_opram.bank_wr_en[c][b], E.u_opram.bank_wr_en[c][b] ? E.u_opram.bank_wr_row[c][b] : (`MSL_CT_ROW_BITS)'(0)}; \
+          E.u_opram.bank_rd_en[c][b], E.u_opram.bank_rd_en[c][b] ? E.u_opram.bank_rd_row[c][b] : (ROW_BITS)'(0), \
+          E.u_opram.bank_wr_en[c][b], E.u_opram.bank_wr_en[c][b] ? E.u_opram.bank_wr_row[c][b] : (ROW_BITS)'(0)}; \
     end \
   end
 

@@ -2,8 +2,14 @@
 module msl_engine
   import msl_pkg::*;
 #(
-    parameter int unsigned WORD_BITS = 64,
-    parameter int unsigned LANES     = 8
+    parameter int unsigned WORD_BITS    = 64,
+    parameter int unsigned LANES        = 8,
+    parameter int unsigned CTX_ROWS     = CTX_WORDS / CTX_BANKS,  // operand RAM rows per bank
+    parameter int unsigned SC_MAX_WORDS = 2048 / WORD_BITS,
+    parameter int unsigned SMALL_SLOTS  = 12,
+    parameter int unsigned LARGE_SLOTS  = 2,
+    parameter int unsigned SMALL_WORDS  = 16,
+    parameter int unsigned MAX_WORDS    = 64
 ) (
     input logic clk,
     input logic rst_n,
@@ -61,8 +67,12 @@ module msl_engine
 
   // ARITHMETIC UNITS
   msl_mmul #(
-      .WORD_BITS(WORD_BITS),
-      .LANES    (LANES)
+      .WORD_BITS  (WORD_BITS),
+      .LANES      (LANES),
+      .SMALL_SLOTS(SMALL_SLOTS),
+      .LARGE_SLOTS(LARGE_SLOTS),
+      .SMALL_WORDS(SMALL_WORDS),
+      .MAX_WORDS  (MAX_WORDS)
   ) u_mmul (
       .clk  (clk),
       .rst_n(rst_n),
@@ -89,7 +99,8 @@ module msl_engine
   );
 
   msl_scalar #(
-      .WORD_BITS(WORD_BITS)
+      .WORD_BITS(WORD_BITS),
+      .MAX_WORDS(SC_MAX_WORDS)
   ) u_scalar (
       .clk  (clk),
       .rst_n(rst_n),
@@ -102,7 +113,8 @@ module msl_engine
 
   // OPERAND RAM
   msl_opram #(
-      .WORD_BITS(WORD_BITS)
+      .WORD_BITS(WORD_BITS),
+      .ROWS     (CTX_ROWS)
   ) u_opram (
       .clk         (clk),
       .rst_n       (rst_n),

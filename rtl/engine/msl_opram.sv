@@ -2,7 +2,8 @@
 module msl_opram
   import msl_pkg::*;
 #(
-    parameter int unsigned WORD_BITS = 64
+    parameter int unsigned WORD_BITS = 64,
+    parameter int unsigned ROWS = CTX_WORDS / CTX_BANKS  // address bits above the row are ignored
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,7 +28,6 @@ module msl_opram
 
   localparam int unsigned NUM_PORTS = 3;
   localparam int unsigned BANK_BITS = $clog2(CTX_BANKS);
-  localparam int unsigned ROWS = CTX_WORDS / CTX_BANKS;
   localparam int unsigned ROW_BITS = $clog2(ROWS);
 
   typedef logic [CTX_BANKS-1:0] bank_set_t;
@@ -48,7 +48,7 @@ module msl_opram
   // Row of bank b for a request at addr, where banks below the start bank take the next row
   function automatic row_t bank_row(input ctx_addr_t addr, input bank_t bank);
     row_t base;
-    base = addr[CTX_ADDR_BITS-1:BANK_BITS];
+    base = addr[BANK_BITS+:ROW_BITS];
     return (bank < addr[BANK_BITS-1:0]) ? base + row_t'(1) : base;
   endfunction
 

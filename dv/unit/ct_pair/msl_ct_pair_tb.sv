@@ -63,8 +63,8 @@ module msl_ct_pair_tb;
   end
 
   // MITER
-  `MSL_CT_BANKS(banks_a, u_engine_a)
-  `MSL_CT_BANKS(banks_b, u_engine_b)
+  `MSL_CT_BANKS(banks_a, u_engine_a, $clog2(CTX_WORDS / CTX_BANKS))
+  `MSL_CT_BANKS(banks_b, u_engine_b, $clog2(CTX_WORDS / CTX_BANKS))
 
   logic [$bits({`MSL_CT_CONTROL(u_engine_a), banks_a})-1:0] control_a;
   logic [$bits({`MSL_CT_CONTROL(u_engine_b), banks_b})-1:0] control_b;
