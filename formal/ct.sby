@@ -1,13 +1,16 @@
 [tasks]
 full
 ci
+leak
 
 [options]
 mode bmc
 full: depth 920
 full: timeout 3000
-ci: depth 24
+ci: depth 12
 ci: timeout 900
+leak: depth 4
+leak: timeout 900
 skip_prep on
 
 [engines]

@@ -2,14 +2,14 @@
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_CT_LIMIT ?= 3600
 FORMAL_CT_CI_LIMIT ?= 1800
-FORMAL_CT_MEMORY_KB ?= 10000000
+FORMAL_CT_MEMORY_KB ?= 8000000
 FORMAL_CT_RTL := rtl/pkg/msl_pkg.sv rtl/pkg/msl_curve_pkg.sv $(FORMAL_DIR)/msl_ucode_pkg.sv \
                  $(filter rtl/if/%,$(shell cat rtl/common.f)) \
                  $(filter-out -f%,$(shell sed 's/^-f /-f/' rtl/lib/lib.f)) \
                  $(filter-out rtl/chk/%,$(shell cat rtl/engine/datapath.f rtl/engine/mmul.f rtl/engine/engine.f)) \
                  formal/msl_ct_miter.sv
 
-.PHONY: formal-ct formal-ct-ci formal-ct-setup
+.PHONY: formal-ct formal-ct-ci formal-ct-leak formal-ct-setup
 
 # The 16-bit program is assembled into the build folder only
 formal-ct-setup:
@@ -21,18 +21,38 @@ formal-ct-setup:
 	@cp formal/ct.sby $(FORMAL_DIR)/ct.sby
 
 # Both engines are elaborated and prepared once, flattened, for every task of the proof.
-# The memory cap keeps a run from taking the shared machine down with it.
+# Small arrays are mapped to flops, because as memory cells they form false loops
+# (multiplier slot state) and one-element arrays break the SMT export. Only the
+# operand RAM banks stay memories. The memory cap keeps a run from taking the
+# shared machine down with it.
+FORMAL_CT_MODEL_SCRIPT = read_slang --top msl_ct_miter -f $(FORMAL_DIR)/ct_files.f; \
+  prep -top msl_ct_miter; memory_map t:$$mem_v2 n:*storage* %d; opt -fast; async2sync; stat
+
 $(FORMAL_DIR)/ct_model.il: formal-ct-setup
 	@echo "elaborating the proof harness"
-	@ulimit -v $(FORMAL_CT_MEMORY_KB) && yosys -q -l $(FORMAL_DIR)/ct_model.log \
-	  -p "read_slang --top msl_ct_miter -f $(FORMAL_DIR)/ct_files.f; prep -top msl_ct_miter; write_rtlil $@" \
+	@ulimit -v $(FORMAL_CT_MEMORY_KB) && nice -n 5 yosys -q -l $(FORMAL_DIR)/ct_model.log \
+	  -p '$(FORMAL_CT_MODEL_SCRIPT); write_rtlil $@' \
 	  || { echo "TEST formal_ct FAIL harness does not elaborate, see $(FORMAL_DIR)/ct_model.log"; exit 1; }
 
 formal-ct: $(FORMAL_DIR)/ct_model.il
-	@formal/run_ct.sh full $(FORMAL_DIR) $(FORMAL_CT_LIMIT)
+	@formal/run_ct.sh full $(FORMAL_DIR) $(FORMAL_CT_LIMIT) $(FORMAL_CT_MEMORY_KB)
 
 formal-ct-ci: $(FORMAL_DIR)/ct_model.il
-	@formal/run_ct.sh ci $(FORMAL_DIR) $(FORMAL_CT_CI_LIMIT)
+	@formal/run_ct.sh ci $(FORMAL_DIR) $(FORMAL_CT_CI_LIMIT) $(FORMAL_CT_MEMORY_KB)
+
+# The same harness on a copy of the tree with a planted leak, which must give a counterexample
+FORMAL_LEAK_DIR := $(FORMAL_DIR)/leak
+FORMAL_CT_LEAK ?= staging
+
+formal-ct-leak: formal-ct-setup
+	@python3 formal/ct_leak.py --leak $(FORMAL_CT_LEAK) --out $(FORMAL_LEAK_DIR)
+	@sed 's|^$(CURDIR)/rtl/|$(abspath $(FORMAL_LEAK_DIR))/rtl/|' $(FORMAL_DIR)/ct_files.f \
+	  >$(FORMAL_LEAK_DIR)/ct_files.f
+	@cp formal/ct.sby $(FORMAL_LEAK_DIR)/ct.sby
+	@ulimit -v $(FORMAL_CT_MEMORY_KB) && nice -n 5 yosys -q -l $(FORMAL_LEAK_DIR)/ct_model.log \
+	  -p '$(subst $(FORMAL_DIR)/ct_files.f,$(FORMAL_LEAK_DIR)/ct_files.f,$(FORMAL_CT_MODEL_SCRIPT)); write_rtlil $(FORMAL_LEAK_DIR)/ct_model.il' \
+	  || { echo "TEST formal_ct_leak FAIL harness does not elaborate, see $(FORMAL_LEAK_DIR)/ct_model.log"; exit 1; }
+	@formal/run_ct.sh leak $(FORMAL_LEAK_DIR) $(FORMAL_CT_CI_LIMIT) $(FORMAL_CT_MEMORY_KB)
 
 # The harness in Verilator on random secrets, which also measures the program's length
 FORMAL_SIM_VFLAGS := --binary --timing --assert -O2 -Wno-fatal -j $(JOBS) --x-assign unique \

@@ -3,8 +3,14 @@
 module msl_ct_miter
   import msl_pkg::*;
 #(
-    parameter int unsigned WORD_BITS = 16,
-    parameter int unsigned LANES     = 2
+    parameter int unsigned WORD_BITS    = 16,
+    parameter int unsigned LANES        = 2,
+    parameter int unsigned CTX_ROWS     = 64,
+    parameter int unsigned SC_MAX_WORDS = 8,
+    parameter int unsigned SMALL_SLOTS  = 12,
+    parameter int unsigned LARGE_SLOTS  = 0,
+    parameter int unsigned SMALL_WORDS  = 16,
+    parameter int unsigned MAX_WORDS    = 16
 ) (
     input logic clk,
 
@@ -84,8 +90,14 @@ module msl_ct_miter
 
   // ENGINES
   msl_engine #(
-      .WORD_BITS(WORD_BITS),
-      .LANES    (LANES)
+      .WORD_BITS   (WORD_BITS),
+      .LANES       (LANES),
+      .CTX_ROWS    (CTX_ROWS),
+      .SC_MAX_WORDS(SC_MAX_WORDS),
+      .SMALL_SLOTS (SMALL_SLOTS),
+      .LARGE_SLOTS (LARGE_SLOTS),
+      .SMALL_WORDS (SMALL_WORDS),
+      .MAX_WORDS   (MAX_WORDS)
   ) u_engine_a (
       .clk  (clk),
       .rst_n(rst_n),
@@ -93,8 +105,14 @@ module msl_ct_miter
   );
 
   msl_engine #(
-      .WORD_BITS(WORD_BITS),
-      .LANES    (LANES)
+      .WORD_BITS   (WORD_BITS),
+      .LANES       (LANES),
+      .CTX_ROWS    (CTX_ROWS),
+      .SC_MAX_WORDS(SC_MAX_WORDS),
+      .SMALL_SLOTS (SMALL_SLOTS),
+      .LARGE_SLOTS (LARGE_SLOTS),
+      .SMALL_WORDS (SMALL_WORDS),
+      .MAX_WORDS   (MAX_WORDS)
   ) u_engine_b (
       .clk  (clk),
       .rst_n(rst_n),
@@ -102,8 +120,8 @@ module msl_ct_miter
   );
 
   // MITER
-  `MSL_CT_BANKS(banks_a, u_engine_a)
-  `MSL_CT_BANKS(banks_b, u_engine_b)
+  `MSL_CT_BANKS(banks_a, u_engine_a, $clog2(CTX_ROWS))
+  `MSL_CT_BANKS(banks_b, u_engine_b, $clog2(CTX_ROWS))
 
   always_comb begin
     if (rst_n)
