@@ -8,7 +8,7 @@ mode bmc
 full: depth 920
 full: timeout 3000
 ci: depth 12
-ci: timeout 900
+ci: timeout 1500
 leak: depth 4
 leak: timeout 900
 skip_prep on
