@@ -267,6 +267,8 @@ PF registers
      - [0] ``VALID``, [1] ``LOADING``, [7:4] ``KEY_TYPE``, [31:16]
        ``GENERATION``
 
+``KEY_TYPE`` is the key's size code plus one, and zero for an empty slot.
+
 ``FUNCTION`` is accepted only while the queue is disabled and IDLE, otherwise
 it is ignored and ``CFG_IGNORED`` of the queue is set. ``WEIGHT`` and
 ``QUEUE_CAP`` take effect at once. A weight of 0 counts as 1. A cap of 0 stops
@@ -413,7 +415,7 @@ otherwise the job ends INVALID_LENGTH. The key field is present only when
    * - 0x06
      - RSA_CRT_SIGN
      - 4, 5, 6
-     - m (key from a slot only)
+     - m (key from a slot only, KEY_ACCESS without ``KEY_IN_SLOT``)
      - s
    * - 0x07
      - RSA_PUBLIC
@@ -430,26 +432,88 @@ otherwise the job ends INVALID_LENGTH. The key field is present only when
 the curve order as in FIPS 186-5, section 6.4. The block uses it as an integer
 and reduces it modulo n.
 
-Implemented programs: ECDSA_SIGN on P-256 and KEY_LOAD of P-256 keys. Every
-other opcode and size pair passes decode and then completes
-``NOT_SUPPORTED`` without using an engine.
-
-The engine also holds the RSA_PUBLIC programs at all three RSA sizes and the
-RSA_CRT_SIGN programs at 2,048 and 3,072 bits. The dispatcher does not stage
-them yet, so these pairs still complete ``NOT_SUPPORTED``.
+Implemented programs: a pair is supported when the engine's program table
+(``UCODE_PROGRAMS`` in ``msl_ucode_pkg``) holds its program, and the
+dispatcher stages every opcode and size above except KEY_LOAD at the RSA
+sizes. Any other pair ends ``NOT_SUPPORTED`` at decode without using an
+engine. The table holds ECDSA_SIGN on P-256, KEY_LOAD of P-256 and X25519
+keys, X25519, RSA_PUBLIC at all three RSA sizes and RSA_CRT_SIGN at 2,048 and
+3,072 bits.
 
 ECDSA sign
 ~~~~~~~~~~
 
-The job takes six entropy words w0..w5 in stream order. The nonce is
+With h data words per value (4, 6 and 9 at P-256, P-384 and P-521), the job
+takes h + 2 entropy words w0..w(h+1) in stream order. The nonce is
 
-  k = (w0 + w1*2^64 + w2*2^128 + w3*2^192 + w4*2^256) mod (n - 1) + 1
+  k = (w0 + w1*2^64 + ... + wh*2^(64h)) mod (n - 1) + 1
 
-and w5 blinds the scalar multiplications and inversions. The signature is the
+and w(h+1) blinds the scalar multiplications and inversions. At P-256 these
+are six words and k = (w0 + w1*2^64 + w2*2^128 + w3*2^192 + w4*2^256) mod
+(n - 1) + 1. The signature is the
 usual r = x(kG) mod n, s = k^-1 (e + r*d) mod n, and does not depend on w5.
-When r or s is zero the job ends ZERO_RESULT and nothing is written. A private
+When r or s is zero the job ends ZERO_RESULT and nothing is written. EC_KEYGEN,
+ECDH and X25519 take one entropy word, which blinds the scalar and does not
+change the result. ECDSA_VERIFY takes none and writes nothing: a valid
+signature completes SUCCESS and a rejected one SIGNATURE_INVALID. A private
 key d from a slot is used as stored. An inline d must satisfy 0 < d < n, else
 the job ends INVALID_INPUT.
+
+X25519
+~~~~~~
+
+X25519 computes u' = X25519(k, u) of RFC 7748, section 5. Both fields are
+32-byte little-endian strings as in the RFC. The dispatcher clears bit 255 of
+u and clamps k (bits 0 to 2 and 255 cleared, bit 254 set) as it stages them,
+so a slot holds k as it was loaded and the clamp is applied at every use. The
+program reduces u modulo p = 2^255 - 19 itself, so u of p and above (up to
+2^255 - 1) is accepted and gives the result of u mod p, as the RFC requires.
+
+The job takes one entropy word r. The scalar is blinded as
+
+  k' = k + r*8*l*l'
+
+where 8l is the order of the curve and 4l' that of its quadratic twist, so the
+multiple is zero in both groups and a u on the twist gets the same result as
+with k. k' is below 2^572. The Montgomery ladder runs over a fixed 573 bits of
+k'. At every bit the doubled point and the sum are put in place by selects on
+that bit, never by a branch or an address. The result does not depend on r.
+
+After the ladder the program checks that the final pair (X0:Z0) = k'P and
+(X1:Z1) = (k' + 1)P still differ by P:
+
+  ((X0 - u*Z0)^2 X1^2 - 2((u*X0 + Z0)(X0 + u*Z0) + 2A*u*X0*Z0) X1*Z1
+  + (u*X0 - Z0)^2 Z1^2) * X0*Z0 = 0 mod p
+
+with A = 486662. A failure ends the job FAULT and no result is written. The
+factor X0*Z0 lets a zero result through the check, so it is reported as such.
+Then u' = X0 * Z0^(p-2) mod p is computed by Fermat inversion and written
+below p. An all-zero u' ends the job ZERO_RESULT with nothing written. This
+happens for every k when u mod p is the u of a point whose order divides 8,
+on the curve or on the twist (0, 1, p - 1 and the two points of order 8).
+
+Every X25519 job takes 115,000 engine cycles from start to done, whatever k,
+u and r are. The program's own work ends after 110,286 cycles and is padded
+to that length (both measured by ``make test-engine-x25519``).
+
+.. list-table:: X25519 context map (word addresses, each value followed by a zero guard word)
+   :header-rows: 1
+
+   * - Word
+     - Content
+   * - 0
+     - u with bit 255 cleared (EC_IN_BASE)
+   * - 128
+     - clamped k (EC_KEY_BASE)
+   * - 144
+     - r (EC_ENT_BASE)
+   * - 160
+     - u', written by the program (EC_OUT_BASE)
+
+The program uses words 192 and above as working registers. A KEY_LOAD at size
+3 takes k as its 32-byte input and stores it unchanged as four words, least
+significant first. Any 32-byte string is accepted, because the clamp makes
+every one a valid key.
 
 RSA CRT sign
 ~~~~~~~~~~~~
@@ -486,9 +550,11 @@ A KEY_LOAD at an RSA size takes the input buffer as N (L bytes), e (4 bytes),
 then p, q, d_p, d_q and q_inv (L/2 bytes each), 7L/2 + 4 bytes in all. The
 load program computes R^2 mod p, q and N and the three values n' = -x^-1 mod
 2^64, and checks p*q = N and q_inv*q = 1 mod p by public compares. A key that
-fails a check ends INVALID_INPUT and the slot stays empty. The KEY_LOAD program
-for RSA is not implemented yet. Its n' values need a 64-bit inverse, and no
-engine unit writes an integer product back to the context today.
+fails a check ends INVALID_INPUT and the slot stays empty. No other value is
+checked, so a wrong d_p, d_q or e loads and shows only as a FAULT of the sign's
+verify-after-sign check. The KEY_LOAD program for RSA is not implemented yet,
+and the dispatcher does not stage KEY_LOAD at the RSA sizes (the slot would be
+written from the context after the program), so these pairs end NOT_SUPPORTED.
 
 The slot holds the key as 64-bit words, least significant word first, with
 h = L/16 words for a value modulo p or q and s = L/8 for one modulo N:
@@ -538,9 +604,11 @@ RSA context map
 
 Before an RSA job starts, the dispatcher places its operands in the context at
 the word addresses below. Every value of h or s words is followed by one zero
-word, so a field at RSA-4096 takes h + 1 or s + 1 words. RSA_PUBLIC uses m, N,
-e and n' of N only. The result is written over m, s words, and only then
-unloaded.
+word, so a field at RSA-4096 takes h + 1 or s + 1 words. RSA_PUBLIC stages m, N
+and e from its input. RSA_CRT_SIGN copies the whole slot to these addresses
+(e and the three n' values from the slot's last row) before it reads m, so that
+m is checked against the slot's N, and then takes w0 and w1. The result is
+written over m, s words, and only then unloaded.
 
 .. list-table:: RSA staging addresses (64-bit words)
    :header-rows: 1
@@ -574,18 +642,100 @@ unloaded.
    * - 984
      - R^2 mod q
 
-RSA_PUBLIC computes R mod N and R^2 mod N itself. Its n' of N must still be
-staged, because the engine has no 64-bit integer product that writes back to
-the context.
+RSA_PUBLIC computes n' of N, R mod N and R^2 mod N itself, so none of them
+is staged for it.
+
+EC context map
+~~~~~~~~~~~~~~
+
+Before an elliptic-curve job starts, the dispatcher places input field k of the
+table above (the key field left out, k counted from zero in buffer order) at
+word 16k. The private key, inline or copied from a slot, goes to word 128, and
+the entropy words go to word 144 upward in stream order. The program leaves
+result field k at word 160 + 16k, where the unload reads it. Every value is
+stored as 64-bit words, least significant first, followed by zero words up to
+the 16-word stride.
+
+.. list-table:: EC staging addresses (64-bit words)
+   :header-rows: 1
+
+   * - Opcode
+     - 0
+     - 16
+     - 32
+     - 48
+     - 64
+     - 128
+     - Entropy words at 144
+     - Results at 160, 176
+   * - ECDSA_SIGN
+     - e
+     -
+     -
+     -
+     -
+     - d
+     - 6, 8, 11 (P-256, P-384, P-521)
+     - r, s
+   * - ECDSA_VERIFY
+     - e
+     - r
+     - s
+     - Qx
+     - Qy
+     -
+     - none
+     - none
+   * - EC_KEYGEN
+     -
+     -
+     -
+     -
+     -
+     - d
+     - 1
+     - Qx, Qy
+   * - ECDH
+     - Px
+     - Py
+     -
+     -
+     -
+     - d
+     - 1
+     - x
+   * - X25519
+     - u
+     -
+     -
+     -
+     -
+     - k
+     - 1
+     - u'
 
 Range checks
 ~~~~~~~~~~~~
 
-Public inputs are checked while they are staged, and a failure ends the job
-INVALID_INPUT with no result: inline private keys 0 < d < n (and KEY_LOAD EC
-keys), ECDSA verify 0 < r < n and 0 < s < n, every NIST-curve input point
-coordinate below p, and RSA m < N. Point-on-curve checks are made by the
-engine program and end the job INVALID_INPUT too.
+Public inputs are checked as they are staged, one 64-bit word per cycle with
+the most significant word first, so the check takes the same time for every
+value. A failure ends the job INVALID_INPUT, starts no engine and writes no
+result. The checks are:
+
+- the private key d of ECDSA_SIGN, EC_KEYGEN and ECDH when it is inline, and
+  the key of a KEY_LOAD on P-256, P-384 or P-521: 0 < d < n;
+- ECDSA_VERIFY: 0 < r < n and 0 < s < n;
+- every NIST-curve input coordinate (Px and Py of ECDH, Qx and Qy of verify):
+  below p, zero allowed. A P-521 field has 66 bytes, so it can hold x + p,
+  which is refused;
+- RSA_PUBLIC and RSA_CRT_SIGN: m < N, with N from the input or from the slot
+  (m = 0 is allowed);
+- RSA_PUBLIC: e odd and greater than 1.
+
+The message representative e of ECDSA is not checked, and neither are X25519
+scalars and u-coordinates: any 32 bytes are accepted, by X25519 and by a
+KEY_LOAD at size 3. Point-on-curve checks are made by the engine program and
+end the job INVALID_INPUT too.
 
 Key slots and KEY_LOAD
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -658,7 +808,7 @@ Status codes
      - Meaning
    * - 0x00
      - SUCCESS
-     - Result written
+     - Result written (for ECDSA_VERIFY and KEY_LOAD, the operation succeeded)
    * - 0x01
      - INVALID_OPCODE
      - Unknown opcode
@@ -799,12 +949,22 @@ written with no result), every engine aborts, and every context and key slot
 is zeroized. While ``tamper`` is high, KEY_LOAD and jobs with ``KEY_IN_SLOT``
 end TAMPER at decode. Inline-key jobs run as usual.
 
-A job is in flight from the fetch decision until its completion is taken for
-writing. A job whose descriptor is still being read when ``tamper`` rises ends
-TAMPER without being decoded. A job that has ended but whose completion is not
-yet being written has its status changed to TAMPER, and any result bytes it
-wrote must be treated as invalid. A completion whose write has started keeps
-its status.
+A job is in flight from the fetch decision until its completion is on the
+AXI write channels. The rule is stated at the ports. Let c be the cycle in
+which ``tamper`` is first sampled high after being low. For a job whose fetch
+decision came in cycle c or earlier:
+
+- A completion whose AW request (``awvalid``) is first valid in cycle c or
+  later says TAMPER.
+- A completion whose W beat was valid in a cycle before c keeps its status.
+- Between these two points either status may be written.
+
+This holds wherever the job is when ``tamper`` rises, including a job whose
+end is already on its way to the queue manager and a KEY_LOAD whose slot has
+just turned VALID. Such a KEY_LOAD ends TAMPER and its slot is zeroized with
+the others. A job whose descriptor is still being read ends TAMPER without
+being decoded, and a DESC_ERROR completion keeps its status. Result bytes
+written by a job that ends TAMPER must be treated as invalid.
 
 Requests that meet
 ------------------
@@ -838,8 +998,9 @@ Requests that meet
      - A completion whose write was issued is finished and its response
        awaited, but raises no interrupt
    * - Tamper and any job
-     - Job ends TAMPER, except jobs dropped by an FLR and jobs whose
-       completion write has started
+     - Job ends TAMPER, except jobs dropped by an FLR, DESC_ERROR
+       completions and completions whose W beat was valid before the
+       tamper (see Tamper)
    * - Completion write error and younger jobs of the queue
      - They retire without completions and are counted in ``DROPPED``
 

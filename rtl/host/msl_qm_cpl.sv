@@ -27,6 +27,9 @@ module msl_qm_cpl
     input logic      [NUM_QUEUES-1:0] phase,
     input logic      [NUM_QUEUES-1:0] cpl_error,
 
+    // TAMPER
+    input logic tamper_rise,
+
     // FUNCTION RESET
     input logic  drop_valid,
     input func_t drop_func,
@@ -86,7 +89,17 @@ module msl_qm_cpl
   logic                                    queue_dead;
   logic                                    dropped_now;
   logic                                    abandon;
+  logic                                    in_flr;
+  status_e                                 status_out;
   logic         [$clog2(MAX_WRITES+1)-1:0] unused_count;
+
+  // TAMPER UNTIL THE STATUS WORD IS TAKEN
+  // The DMA takes the status word only after the completion's AW request is
+  // valid, so a tamper that rises before that request always shows here.
+  function automatic status_e tamper_status(input status_e current);
+    if (tamper_rise && (current != STS_DESC_ERROR)) return STS_TAMPER;
+    return current;
+  endfunction
 
   // OUTSTANDING WRITES
   msl_fifo #(
@@ -119,9 +132,13 @@ module msl_qm_cpl
   // A completion not yet offered to the DMA is abandoned when its function is reset. Once its
   // slot is reserved only an FLR may abandon it, because the FLR also clears the CQ tail and a
   // function disable does not, which would leave a hole in the ring.
+  // The DMA holds a completion write of a function under reset, so one
+  // waiting at its request during an FLR of that function is withdrawn too.
   assign dropped_now = entry_dropped[entry] || (drop_valid && (drop_all || drop_func == func));
+  assign in_flr = reset_flr && (drop_all || drop_func == func);
   assign abandon = ((state == W_QUEUE) && entry_dropped[entry]) ||
-      (((state == W_ADDR_LOW) || (state == W_ADDR_HIGH)) && dropped_now && reset_flr);
+      (((state == W_ADDR_LOW) || (state == W_ADDR_HIGH)) && dropped_now && reset_flr) ||
+      ((state == W_REQUEST) && in_flr);
 
   // A dropped job's response and an abandoned completion share one port
   assign queue_dead = abandon && !cpl_wr.rsp_valid;
@@ -158,7 +175,10 @@ module msl_qm_cpl
           if (queue_dead) state <= W_IDLE;
           else if (!abandon) state <= W_REQUEST;
         end
-        W_REQUEST:   if (cpl_wr.req_ready) state <= W_WORD_LOW;
+        W_REQUEST: begin
+          if (cpl_wr.req_ready) state <= W_WORD_LOW;
+          else if (queue_dead) state <= W_IDLE;
+        end
         W_WORD_LOW:  if (cpl_wr.data_ready) state <= W_WORD_HIGH;
         W_WORD_HIGH: if (cpl_wr.data_ready) state <= W_IDLE;
         default:     state <= W_IDLE;
@@ -172,8 +192,10 @@ module msl_qm_cpl
       queue  <= entry_queue[entry];
       func   <= entry_func[entry];
       slot   <= entry_slot[entry];
-      status <= entry_status[entry];
+      status <= tamper_status(entry_status[entry]);
       tag    <= entry_tag[entry];
+    end else if (state != W_IDLE) begin
+      status <= tamper_status(status);
     end
     if (reserve_valid) begin
       tail       <= cq_tail[queue];
@@ -191,7 +213,7 @@ module msl_qm_cpl
       cpl_wr.req_valid <= 1'b0;
     end else if (state == W_ADDR_HIGH && !abandon) begin
       cpl_wr.req_valid <= 1'b1;
-    end else if (cpl_wr.req_ready) begin
+    end else if (cpl_wr.req_ready || (state == W_REQUEST && queue_dead)) begin
       cpl_wr.req_valid <= 1'b0;
     end
   end
@@ -201,7 +223,8 @@ module msl_qm_cpl
   assign cpl_wr.req_id = AXI_ID_QM;
   assign cpl_wr.req_raw = 1'b1;
   assign cpl_wr.data_valid = (state == W_WORD_LOW) || (state == W_WORD_HIGH);
+  assign status_out = tamper_status(status);
   assign cpl_wr.data = (state == W_WORD_LOW) ?
-      {status, 2'b0, queue, 4'b0, head_after, tag} : {7'b0, tail_phase, 56'b0};
+      {status_out, 2'b0, queue, 4'b0, head_after, tag} : {7'b0, tail_phase, 56'b0};
 
 endmodule
