@@ -386,11 +386,14 @@ The RTL follows this note in part. Built and tested (``test-mmul``,
 ``make synth-mmul`` times the control modules as well (unbuffered netlist,
 slow corner, worst register-to-register slack at 2.5 ns): ``msl_mmul_copy``
 +1,691 ps, ``msl_mmul_prep`` +183 ps, ``msl_mmul_slots`` -415 ps and
-``msl_mmul_issue`` -13,980 ps. The issue figure is the round-robin pick, a
-chain of fourteen compares of slot iterations, which has to become a tree
-of pairwise compares. The paths from the module inputs are worse still
-(prep -28,990 ps, issue -14,547 ps), because the slot number of a pick
-selects 64-bit and 512-bit words without fanout buffering.
+``msl_mmul_issue`` -3,785 ps (5,997 cells). The round-robin pick in
+``msl_mmul_issue`` is a tree of pairwise compares, four levels deep. Each
+slot is ranked by its iteration count and then by its distance from the last
+pick, so the tree takes the same slot as a chain of compares in round-robin
+order would, cycle for cycle. The rest of the issue path is two unbuffered
+nets of high fanout (4.9 ns of 6.2 ns). The paths from the module inputs are
+worse still (prep -28,990 ps, issue -4,153 ps), because the slot number of a
+pick selects 64-bit and 512-bit words without fanout buffering.
 
 Not built yet: the A store and the result store (A and result rows are still
 one flop array, about 27 kbit per engine), the stream-in write of resolved

@@ -133,6 +133,26 @@ module msl_mmul_issue #(
     acc_row_t   row;
   } stage_t;
 
+  localparam int unsigned LEAVES = 1 << $clog2(SLOTS);
+
+  typedef struct packed {
+    logic       valid;
+    logic [6:0] iter;
+    slot_t      after;  // position in the round-robin order
+  } rank_t;
+
+  typedef struct packed {
+    rank_t rank;
+    slot_t slot;
+  } offer_t;
+
+  function automatic logic ahead(input rank_t first, input rank_t second);
+    if (!first.valid) return 1'b0;
+    if (!second.valid) return 1'b1;
+    if (first.iter != second.iter) return first.iter > second.iter;
+    return first.after < second.after;
+  endfunction
+
   function automatic acc_row_t acc_base(input slot_t slot);
     return acc_row_t'(slot_base(int'(slot), SMALL_SLOTS, ROWS_SMALL, ROWS_LARGE));
   endfunction
@@ -152,14 +172,15 @@ module msl_mmul_issue #(
   stage_t         select_q;
   stage_t         pick_stage;
   slot_t          rr_q;
-  logic           candidate     [SLOTS];
+  logic           candidate     [   SLOTS];
   logic           pick_found;
+  offer_t         offers        [2*LEAVES];
   slot_t          pick_choice;
   logic           continue_beat;
   acc_row_t       pick_rows;
 
   // A row written at the pick edge is in the RAM before the address stage reads it.
-  logic     [1:0] rows_in       [SLOTS];
+  logic     [1:0] rows_in       [   SLOTS];
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -181,18 +202,25 @@ module msl_mmul_issue #(
           || ((slot_state[slot] == SLOT_LOAD) && rows_in[slot][0] && rows_in[slot][1]));
     end
 
-    // the product furthest along goes first, so slots free up sooner; ties go round robin
-    pick_found  = 1'b0;
-    pick_choice = '0;
-    for (int step = 1; step <= SLOTS; step++) begin
-      int index;
-      index = int'(rr_q) + step;
-      if (index >= SLOTS) index = index - SLOTS;
-      if (candidate[index] && (!pick_found || (slot_iter[index] > slot_iter[pick_choice]))) begin
-        pick_found  = 1'b1;
-        pick_choice = slot_t'(index);
+    // The product furthest along goes first, so slots free up sooner, and ties go round robin
+    // from the slot after the last pick. A tree of pairwise compares keeps this to four levels.
+    for (int unsigned leaf = 0; leaf < LEAVES; leaf++) begin
+      offers[LEAVES+leaf] = '0;
+      if (leaf < SLOTS) begin
+        offers[LEAVES+leaf].rank.valid = candidate[leaf];
+        offers[LEAVES+leaf].rank.iter = slot_iter[leaf];
+        offers[LEAVES+leaf].rank.after = (slot_t'(leaf) > rr_q) ?
+            slot_t'(int'(leaf) - int'(rr_q) - 1) : slot_t'(int'(leaf) + SLOTS - int'(rr_q) - 1);
+        offers[LEAVES+leaf].slot = slot_t'(leaf);
       end
     end
+    offers[0] = '0;
+    for (int node = LEAVES - 1; node >= 1; node--) begin
+      offers[node] = ahead(offers[2*node+1].rank, offers[2*node].rank) ? offers[2*node+1] :
+          offers[2*node];
+    end
+    pick_found = offers[1].rank.valid;
+    pick_choice = offers[1].rank.valid ? offers[1].slot : '0;
 
     // the beats of one iteration go out back to back
     continue_beat = address_q.valid && !address_q.last;
