@@ -28,7 +28,8 @@ First review
      - high
      - Blind with r times 8ll', so the multiple annihilates both groups, and
        run the ladder over 573 bits
-     - Not built yet (X25519 program)
+     - ``test-engine-x25519`` group x25519_twist (u = 2 and two random twist
+       points, each with r = 0, all-ones and random), ``test-ucode-model-x25519``
    * - R2
      - A subtraction that selects by the sign of a - b + 2N always takes
        a - b + 2N, so 5 - 3 gives 2N + 2 and the next product leaves [0, 2N)
@@ -89,7 +90,7 @@ First review
        products, verify with e in 2-bit windows
      - ``test-mmul`` figures, and ``test-engine-rsa`` measures the sign at the
        engine ports. With the present multiplier (8-cycle quotient loop,
-       dependent start 19 cycles) a chain product follows its producer after
+       dependent start 14 cycles) a chain product follows its producer after
        146 cycles instead of 128, and the sign takes about 218,000 cycles, over
        budget. The same schedule with the 7-cycle loop and 6-cycle start of
        the plan keeps the lanes busy and comes to about 192,000
@@ -105,7 +106,8 @@ First review
        x = r' + (p - n) passes
      - medium
      - Take the (r + n) branch only when r < p - n, a public compare
-     - Not built yet (verify program)
+     - ``test-engine-ec`` and ``test-ucode-model-nist``, case r_plus_n_crafted
+       of the verify edge files at every curve
    * - R11
      - An RSA-4096 job at the head of a queue keeps later finished jobs of the
        queue in the job table until no queue can fetch
@@ -163,8 +165,9 @@ Second review
      - Staging checks every NIST-curve input coordinate below p and every
        inline private key 0 < d < n
      - ``test-dispatch`` (inline and KEY_LOAD d = 0 and d = n), ``test-top``
-       sign (inline d = 0, n, n + 1 and all-ones). Point inputs not built yet
-       (verify and ECDH programs)
+       sign (inline d = 0, n, n + 1 and all-ones), ``test-dispatch``
+       dispatch_range_edges (P-521 x + p refused, ECDH inline d = 0 refused,
+       every bound - 1 and bound)
    * - S4
      - RSA primes stay in the multiplier's modulus cache after done, FLR and
        tamper, and blinded exponents stay in the scalar unit

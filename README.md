@@ -62,9 +62,11 @@ the 30 mutant rows as one scheduled make run, and ends with a line
 `make test`, `make mutants` and the test targets listed below. Verilator
 builds go through ccache, with the cache inside the build folder.
 
-Targets outside `make ci`: `test-top-long`, `test-engine-rsa-long`,
-`formal-ct`, `formal-ct-ci`, `formal-ct-sim`, `synth` (the full `msl_pke`),
-`synth-host`, `synth-engine`, `synth-mmul`, `synth-dma` and `pnr-engine`.
+Targets outside `make ci`: `test-top-long`, `test-engine-rsa-4096`,
+`test-engine-rsa-long`, `test-engine-ec-sweep`, `test-engine-x25519-sweep`,
+`formal-ct`, `formal-ct-ci`, `formal-ct-leak`, `formal-ct-sim`,
+`mutants-equiv`, `synth` (the full `msl_pke`), `synth-host`, `synth-engine`,
+`synth-mmul`, `synth-dma` and `pnr-engine`.
 
 Tools: Verilator 5.052, Yosys with read_slang, slang, Verible, SymbiYosys,
 the OpenROAD flow with ASAP7 (for `syn`), OpenSSL libcrypto (`libssl-dev`),
@@ -72,10 +74,12 @@ ccache and Python `cryptography`. `.ci/run` installs the last three.
 
 ## What works
 
-The DPU build runs P-256 ECDSA sign from doorbell to completion on any of
-`NUM_ENGINES` engines (1 to 4, default 4), with the private key inline in the
-input buffer or in a key slot, and KEY_LOAD of P-256 keys. The root-of-trust
-build runs the same jobs with keys loaded from fuses.
+The DPU build stages, runs and unloads every opcode and size of the
+specification on any of `NUM_ENGINES` engines (1 to 4, default 4), with the
+private key inline in the input buffer or in a key slot, except KEY_LOAD of
+RSA keys. That one pair still completes NOT_SUPPORTED, so RSA_CRT_SIGN has no
+key slot to use at the top level and ends KEY_ACCESS. The root-of-trust build
+runs the same jobs with keys loaded from fuses.
 
 - Registers: 64 pages of 4 KiB, queue blocks live in the bound function's
   page, PF-only binding, weights, caps and key-slot commands, the accept and
@@ -84,54 +88,64 @@ build runs the same jobs with keys loaded from fuses.
 - Queue manager: weighted round-robin over 64 queues with per-queue and
   per-function caps, CQ space reserved at fetch with the size - 1 rule, a
   16-entry job table, completions in ring order with the phase bit,
-  DESC_ERROR, completion-write errors with DROPPED, interrupt requests. A job
-  is in flight for tamper from its fetch decision until its completion is
-  taken for writing.
+  DESC_ERROR, completion-write errors with DROPPED, interrupt requests. The
+  status a completion carries when `tamper` rises is decided at the AXI
+  ports (AW before or after the rise), as the specification states.
 - DMA: AXI4 master with 16 reads and 8 writes outstanding, bursts split at
   4 KiB, one ID per job, big-endian fields of 1 to 512 bytes at any byte
   address, error reporting per word, void and busy IDs for early ends, and
-  function reset with zero-strobe beats and a wait for every B response.
-- Dispatcher: decode of every opcode with the specified check order, key-slot
-  checks with generations, KEY_LOAD of P-256 keys from the PF, staging with
-  the range check 0 < d < n, entropy staging, double buffering, unload, early
+  function reset with zero-strobe beats and a B response for every accepted
+  write.
+- Dispatcher: decode of every opcode with the specified check order, a pair
+  supported exactly when the microcode ROM holds its program, staging of
+  every opcode's fields into the EC and RSA context maps, X25519 byte order
+  with the u mask and the scalar clamp, the RSA key copy from a slot into the
+  context, range checks while staging (inline d, verify r and s, point
+  coordinates below p, RSA m < N, RSA_PUBLIC e odd and above 1), entropy
+  staging, double buffering, unload of one or two fields of any size, early
   ends, function reset and tamper. Each engine is scored by when a new job
-  could start on it, counting the programs already waiting for it, so a job
-  never queues behind a long one when another engine starts sooner.
+  could start on it, counting the programs already waiting for it.
 - Key store: 32 slots of 384 words, zeroization of all slots in under 512
   cycles, generation counts, reservations for KEY_LOAD.
 - Engine: word-serial CIOS Montgomery multiplier for moduli up to 4,096 bits
-  with 14 product slots, eight lanes and result forwarding. Its accumulator
-  and B operand rows are RAM (`msl_ram_1r1w`, tiled from `fakeregfile_128x64`
-  on ASAP7) behind a registered slot pick, with valid bits per row, a
-  same-edge bypass and a scrub after every clear. The 512-bit add/subtract
-  unit forwards its own results into dependent commands. The scalar unit
-  blinds ECC scalars and CRT exponents and recodes them into Booth digits,
-  nibbles or 2-bit digits. The operand RAM has two contexts, and the
-  microcoded sequencer its scoreboard.
-- Programs: P-256 sign (fixed 50,000 cycles). On the engine, not yet reachable
-  through the dispatcher: RSA_PUBLIC at 2,048, 3,072 and 4,096 bits and
-  RSA_CRT_SIGN at 2,048 and 3,072 bits, with exponent blinding, full table
-  scans and the verify-after-sign fault check.
+  with 14 product slots, eight lanes and result forwarding that follows the
+  producer's resolve row by row, split into slot control, operand store,
+  beat issue, copy and preparation modules. Its accumulator and B operand
+  rows are RAM (`msl_ram_1r1w`, tiled from `fakeregfile_128x64` on ASAP7)
+  behind a registered slot pick, with valid bits per row, a same-edge bypass
+  and a scrub after every clear. The 512-bit add/subtract unit forwards its
+  own results into dependent commands. The scalar unit blinds ECC scalars,
+  X25519 scalars and CRT exponents, recodes them into Booth digits, nibbles,
+  2-bit digits or single bits, and computes the 64-bit n' and low products
+  of the RSA key load. The operand RAM has two contexts, and the microcoded
+  sequencer its scoreboard and status instructions (invalid input, rejected
+  signature, branch on a public compare).
+- Programs, each with one fixed length per opcode and size: ECDSA sign,
+  verify, key generation and ECDH on P-256, P-384 and P-521, KEY_LOAD of EC
+  and X25519 keys, X25519 with the blinded 573-bit ladder and the ladder
+  relation check, RSA_PUBLIC computing its own n', RSA_CRT_SIGN with exponent
+  blinding, full table scans and the verify-after-sign fault check, and the
+  RSA KEY_LOAD program with its key checks, at 2,048, 3,072 and 4,096 bits.
 - Root-of-trust build: register front end with one descriptor and one
   completion block, doorbell, busy and done status, `irq` with enable and
   write-one-to-clear status, a 4 KiB operand window that refuses writes while
   a job uses it, and a fuse loader that runs a KEY_LOAD for each fuse image
   before the block reports READY.
 
-Every other opcode and size completes NOT_SUPPORTED after decode.
-
 ## Tests
 
 | target | what it runs |
 |---|---|
-| `test-top` | class-based testbench of `msl_pke` with the reference model and scoreboard: registers, decode statuses, rings and phase, DESC_ERROR, completion-write errors, disable and rebind, FLR, reset in mid-traffic, backpressure, key slots, P-256 sign, constant time, random traffic |
-| `test-top-long` (outside CI) | the same testbench: four-engine scaling against a one-engine build, FLR and tamper at every stage of a job |
-| `test-pke-smoke` | a short top-level run with one of each job kind |
+| `test-top` | class-based testbench of `msl_pke` with the reference model and scoreboard: registers, decode statuses, rings and phase, DESC_ERROR, completion-write errors, disable and rebind, FLR, reset in mid-traffic, backpressure, key slots, P-256 sign, constant time, random traffic, and one test per feature of the other opcodes (RSA public and CRT sign through KEY_LOAD, ECDSA verify with its corner cases, ECDH, key generation, X25519, key access across key types, range-check refusals at every curve) |
+| `test-top-long` (outside CI) | the same testbench: four-engine scaling against a one-engine build, FLR and tamper at every stage of a job, sign, verify, ECDH and key generation at P-384 and P-521, RSA-3072 and RSA-4096 |
+| `test-pke-smoke` | the testbench's smoke test (one job of each kind, READY after reset) on the `test-top` build |
 | `test-rot` | `msl_pke_rot` with a model: fuse loading with read errors and bad keys, sign with inline and fuse keys, window and doorbell writes during a job, irq, tamper in mid-job and mid-load, first access after reset |
 | `test-engine-sign` | one engine through its staging port, P-256 sign against OpenSSL over 64 random keys and the edge values |
 | `test-ct-pair` | two engines signing P-256 side by side on different keys and entropy, every control and handshake signal compared each cycle by a concurrent assertion |
-| `test-engine-rsa`, `test-engine-rsa-long` (outside CI) | RSA public and CRT sign at the engine ports against OpenSSL `BN_mod_exp`: one key per size and the edge values, and 64 keys per size |
-| `test-seq`, `test-ucode-model`, `test-ucode-model-rsa` | sequencer hazards, aborts and the fault check on the real units; the P-256 and RSA microcode on Python integers |
+| `test-engine-ec`, `test-engine-ec-sweep` (outside CI) | ECDSA verify, key generation, ECDH, KEY_LOAD and the P-384 and P-521 signs at the engine ports against OpenSSL: edge scalars, verify corner cases (the point at infinity, Q = -G, the crafted (r + n) signature), one or 64 random keys per program |
+| `test-engine-x25519`, `test-engine-x25519-sweep` (outside CI) | X25519 at the engine ports against OpenSSL: RFC 7748 vectors, u of p and above, low-order and twist points with blinding words of zero and all-ones, clamp edges, and 64 random keys |
+| `test-engine-rsa`, `test-engine-rsa-4096` and `test-engine-rsa-long` (outside CI) | RSA key load, public and CRT sign at the engine ports against OpenSSL `BN_mod_exp`: one key per size and the edge values with refused keys at every size, one RSA-4096 sign, and 64 keys per size |
+| `test-seq`, `test-ucode-model`, `test-ucode-model-nist`, `test-ucode-model-rsa`, `test-ucode-model-x25519` | sequencer hazards, aborts and the fault check on the real units; every program's microcode on Python integers |
 | `test-mmul`, `test-mmul-w16` | the multiplier against OpenSSL BN at 256 to 4,096 bits, and at 16-bit words with two lanes: chains, bypass, aborts in every slot state, storage cleared after done and abort |
 | `test-addsub`, `test-addsub-w16`, `test-scalar`, `test-scalar-w16`, `test-opram` | the datapath units against Python integers |
 | `test-regs`, `test-qm`, `test-dma`, `test-entropy`, `test-dispatch`, `test-dispatch-one-engine`, `test-keystore` | the host units with models of their neighbours |
@@ -154,7 +168,14 @@ reasons and count as known failures.
 |---|---|---|---|
 | P-256 ECDSA sign, dispatch to done, one engine | at most 60,000 cycles, zero spread | 50,000 cycles, spread 0 over 77 jobs (64 random keys and the edge values) | `test-engine-sign` |
 | P-256 signatures checked by Python `cryptography` | every signature | 76 of 76 | `test-engine-sign` |
-| P-256 sign program, end of work before padding | none | 41,960 cycles | `test-seq` |
+| P-256 sign program, end of work before padding | none | 41,966 cycles | `test-seq` |
+| P-256 ECDSA verify, start to done, one engine | at most 120,000 cycles | 78,000 cycles, spread 0 over 16 jobs (end of work 72,039) | `test-engine-ec` |
+| P-256 key generation and ECDH, start to done | zero spread | 44,000 and 86,000 cycles, spread 0 over 9 and 13 jobs | `test-engine-ec` |
+| P-384 sign, verify, key generation and ECDH, start to done | zero spread | 260,000, 200,000, 190,000 and 190,000 cycles, spread 0 | `test-engine-ec` |
+| P-521 sign, verify, key generation and ECDH, start to done | zero spread | 600,000, 900,000, 530,000 and 530,000 cycles, spread 0 | `test-engine-ec` |
+| P-256 verify, key generation and ECDH over 64 random keys | zero spread | spread 0 over 142, 72 and 76 jobs | `test-engine-ec-sweep ENGINE_EC_SIZES=p256` |
+| X25519, start to done, one engine | zero spread | 115,000 cycles, spread 0 over 17 jobs (end of work 110,286) | `test-engine-x25519` |
+| X25519 over 64 random keys and the edge values | zero spread | 115,000 cycles, spread 0 over 103 jobs | `test-engine-x25519-sweep` |
 | P-256 sign at the ports, first operand read to first result write | at most 60,000 cycles, zero spread | 50,036 cycles, spread 0 over the 8 edge keys and 2 random keys | `test-top` (ctime) |
 | AXI request sequence of a P-256 sign over keys | identical | identical | `test-top` (ctime) |
 | Control and handshakes of two engines signing different keys | equal every cycle | equal over 6 pairs (random keys, d = 1, n - 1, n - 2, all-ones and all-zero entropy) | `test-ct-pair` |
@@ -165,13 +186,15 @@ reasons and count as known failures.
 | Dispatcher function-reset acknowledgement, worst over running, staged and queued jobs, and unloading with write data held 1,000 cycles | within 2,000 cycles | 389, 1,141 | `test-dispatch` |
 | RSA-2048 CRT sign, start to done, one engine | at most 200,000 cycles, zero spread | 218,000 cycles, spread 0 over 9 jobs | `test-engine-rsa` |
 | RSA-3072 CRT sign, start to done | zero spread | 816,500 cycles, spread 0 | `test-engine-rsa` |
+| RSA-4096 CRT sign, start to done | zero spread | 1,577,500 cycles (one job) | `test-engine-rsa-4096` |
 | RSA public at 2,048, 3,072 and 4,096 bits, start to done | zero spread | 18,700, 38,800 and 67,600 cycles, spread 0 | `test-engine-rsa` |
+| RSA KEY_LOAD at 2,048, 3,072 and 4,096 bits, start to done | zero spread | 9,000, 15,000 and 24,500 cycles, spread 0, five refused keys per size | `test-engine-rsa` |
 | Multiplier issue interval, independent 256-bit products | 4 cycles | 4.00 | `test-mmul` |
 | Multiplier issue interval, independent 1,024-bit products | 64 cycles | 64.00 | `test-mmul` |
 | Multiplier quotient loop | at most 7 cycles | 7 | `test-mmul` |
 | 256-bit product, issue to dependent issue | at most 36 cycles | 36 | `test-mmul` |
 | Lone 256-bit product, accept to write-back | at most 36 cycles | 41 | `test-mmul` |
-| Dependent 1,024-bit product, start after producer's last iteration | at most 6 cycles | 19 | `test-mmul` |
+| Dependent 1,024-bit product, start after producer's last iteration | at most 6 cycles | 14 | `test-mmul` |
 | Idle lane cycles between back-to-back 1,024-bit products | at most 1 | 0 | `test-mmul` |
 | Add/subtract, producer issue to the dependent's first read, 256 and 512 bits | at most 6 cycles | 4, 6 | `test-addsub` |
 | Context zeroization | 128 cycles | 128 write cycles, done 129 cycles after the request | `test-opram` |
