@@ -153,12 +153,13 @@ module msl_rot_tb_top;
 
   // ENGINE RUN LENGTH
   longint eng_start_cycle = -1;
+  bit     run_is_sign = 0;  // the job in flight is a P-256 sign
   longint eng_run_cycles       [$];
   bit     eng_run_ok           [$];
 
   always @(posedge clk) begin
     if (rst_n && dut.u_engine.eng.start) eng_start_cycle <= cycle;
-    if (rst_n && dut.u_engine.eng.done && eng_start_cycle >= 0) begin
+    if (rst_n && dut.u_engine.eng.done && eng_start_cycle >= 0 && run_is_sign) begin
       eng_run_cycles.push_back(cycle - eng_start_cycle);
       eng_run_ok.push_back(dut.u_engine.eng.done_status == ENG_OK);
     end
@@ -430,6 +431,7 @@ module msl_rot_tb_top;
                       input int in_addr, input int out_addr, input bit wait_end = 1);
     desc_t desc;
     byte unsigned in_bytes[$];
+    run_is_sign = 1;
     byte unsigned zeros[$];
     bit [255:0] e = rng.wide256();
     bit [255:0] key;
@@ -500,10 +502,14 @@ module msl_rot_tb_top;
   endtask
 
   // A job that does not sign: its status comes from the model's decode
-  task automatic other_job(input string name, input desc_t desc);
+  // A pair that passes decode runs on the all-zero input area, and its staging
+  // or program gives the status the caller names
+  task automatic other_job(input string name, input desc_t desc, input bit [7:0] run_status = 8'h00);
     bit [7:0] status;
     bit [7:0] want;
+    run_is_sign = 0;
     want = model.decode(desc, int'(BUS_FUNC));
+    if (want == 8'h00) want = run_status;
     write_desc(desc);
     ring();
     wait_done(name, status);
@@ -612,14 +618,21 @@ module msl_rot_tb_top;
     verdict();
 
     section("other_opcodes");
+    begin
+      byte unsigned zeros[$];
+      repeat (520) zeros.push_back(8'h00);
+      window_put(IN_ADDR, zeros);
+    end
+    // Zero inputs: r = 0, d = 0, e = 0 and m = N fail the staging checks, and
+    // u = 0 is a low-order point that the X25519 program answers ZERO_RESULT
     other_job("bus KEY_LOAD", make_desc(8'h08, 8'h00, 0, 9, 1, IN_ADDR, 32, 0, 0));
-    other_job("verify P-256", make_desc(8'h02, 8'h00, 0, 0, 2, IN_ADDR, 160, 0, 0));
-    other_job("keygen P-256", make_desc(8'h03, 8'h00, 0, 0, 3, IN_ADDR, 32, OUT_ADDR, 64));
-    other_job("ECDH P-256", make_desc(8'h04, 8'h00, 0, 0, 4, IN_ADDR, 96, OUT_ADDR, 32));
-    other_job("X25519", make_desc(8'h05, 8'h03, 0, 0, 5, IN_ADDR, 64, OUT_ADDR, 32));
+    other_job("verify P-256", make_desc(8'h02, 8'h00, 0, 0, 2, IN_ADDR, 160, 0, 0), 8'h07);
+    other_job("keygen P-256", make_desc(8'h03, 8'h00, 0, 0, 3, IN_ADDR, 32, OUT_ADDR, 64), 8'h07);
+    other_job("ECDH P-256", make_desc(8'h04, 8'h00, 0, 0, 4, IN_ADDR, 96, OUT_ADDR, 32), 8'h07);
+    other_job("X25519", make_desc(8'h05, 8'h03, 0, 0, 5, IN_ADDR, 64, OUT_ADDR, 32), 8'h0B);
     other_job("RSA CRT sign", make_desc(8'h06, 8'h04, 1, 0, 6, IN_ADDR, 256, OUT_ADDR, 256));
-    other_job("RSA public", make_desc(8'h07, 8'h04, 0, 0, 7, IN_ADDR, 516, OUT_ADDR, 256));
-    other_job("sign P-384", make_desc(8'h01, 8'h01, 0, 0, 8, IN_ADDR, 96, OUT_ADDR, 96));
+    other_job("RSA public", make_desc(8'h07, 8'h04, 0, 0, 7, IN_ADDR, 516, OUT_ADDR, 256), 8'h07);
+    other_job("sign P-384", make_desc(8'h01, 8'h01, 0, 0, 8, IN_ADDR, 96, OUT_ADDR, 96), 8'h07);
     other_job("bad opcode", make_desc(8'h09, 8'h00, 0, 0, 9, IN_ADDR, 64, OUT_ADDR, 64));
     other_job("bad length", make_desc(8'h01, 8'h00, 0, 0, 10, IN_ADDR, 60, OUT_ADDR, 64));
     verdict();
