@@ -154,8 +154,8 @@ module msl_rot_tb_top;
   // ENGINE RUN LENGTH
   longint eng_start_cycle = -1;
   bit     run_is_sign = 0;  // the job in flight is a P-256 sign
-  longint eng_run_cycles       [$];
-  bit     eng_run_ok           [$];
+  longint eng_run_cycles                                        [$];
+  bit     eng_run_ok                                            [$];
 
   always @(posedge clk) begin
     if (rst_n && dut.u_engine.eng.start) eng_start_cycle <= cycle;
@@ -504,7 +504,8 @@ module msl_rot_tb_top;
   // A job that does not sign: its status comes from the model's decode
   // A pair that passes decode runs on the all-zero input area, and its staging
   // or program gives the status the caller names
-  task automatic other_job(input string name, input desc_t desc, input bit [7:0] run_status = 8'h00);
+  task automatic other_job(input string name, input desc_t desc,
+                           input bit [7:0] run_status = 8'h00);
     bit [7:0] status;
     bit [7:0] want;
     run_is_sign = 0;
