@@ -180,9 +180,9 @@ reasons and count as known failures.
 | AXI request sequence of a P-256 sign over keys | identical | identical | `test-top` (ctime) |
 | Control and handshakes of two engines signing different keys | equal every cycle | equal over 6 pairs (random keys, d = 1, n - 1, n - 2, all-ones and all-zero entropy) | `test-ct-pair` |
 | P-256 sign, root-of-trust build, dispatch to done | same as the DPU build | 50,000 cycles, spread 0 over 9 runs | `test-rot` |
-| Four engines over one, P-256 signs from 16 queues on 4 functions | at least 3.6 | 4.00: 80.00 and 20.00 signs per million cycles, every signature checked | `test-top-long` (scaling) |
+| Four engines over one, P-256 signs from 16 queues on 4 functions | at least 3.6 | 4.00: 80.00 and 20.00 signs per million cycles, every signature checked, on the previous tree | `test-top-long` (scaling) |
 | Jobs per million cycles with model engines of 6,600 cycles, 4 and 1 engines | none | 603 and 151 (ratio 3.99) | `test-dispatch`, `test-dispatch-one-engine` |
-| `flr_done` after `flr_req`, worst over the job stages | within 2,000 cycles | 784 cycles (staging with operand reads outstanding), over the stages that completed; two cases fail, see known issues | `test-top-long` (flr_stages) |
+| `flr_done` after `flr_req`, worst over the job stages | within 2,000 cycles | 784 cycles (staging with operand reads outstanding) over the stages that completed on the previous tree; not re-run on this tree, see known issues | `test-top-long` (flr_stages) |
 | Dispatcher function-reset acknowledgement, worst over running, staged and queued jobs, and unloading with write data held 1,000 cycles | within 2,000 cycles | 389, 1,141 | `test-dispatch` |
 | RSA-2048 CRT sign, start to done, one engine | at most 200,000 cycles, zero spread | 218,000 cycles, spread 0 over 9 jobs | `test-engine-rsa` |
 | RSA-3072 CRT sign, start to done | zero spread | 816,500 cycles, spread 0 | `test-engine-rsa` |
@@ -199,7 +199,7 @@ reasons and count as known failures.
 | Add/subtract, producer issue to the dependent's first read, 256 and 512 bits | at most 6 cycles | 4, 6 | `test-addsub` |
 | Context zeroization | 128 cycles | 128 write cycles, done 129 cycles after the request | `test-opram` |
 | Zeroization of all 32 full slots (command, PF FLR) | at most 512 cycles | 387, 391 | `test-keystore` |
-| READY after reset | at most 1,024 cycles | 390 | `test-pke-smoke` |
+| READY after reset | at most 1,024 cycles | 399, counted from the previous reset release (about 9 cycles early) | `test-pke-smoke` |
 | Reads and writes outstanding on AXI | 16 and 8 | 16 and 8 | `test-dma` |
 | `make ci` on 8 cores, from a clean clone | aim 30 minutes | 30 minutes wall and 109 CPU-minutes, clean clone and empty HOME, with a synthesis and a long test run sharing the machine | `.ci/run` |
 
@@ -231,81 +231,101 @@ rather than logic depth. All figures are ASAP7 RVT at the slow corner with a
 | `msl_engine` whole | 1,166,304 | 98,620 | 42 `fakeregfile_128x64` | -1,063,765 (unplaced) | `synth-engine` |
 | `msl_dma` placed, with the flow's repair | 38,792 | 6,746 | none | 0 (met, worst path 516 ps slack) | `pnr-engine PNR_DESIGN=msl_dma` |
 
+The unit rows above were synthesized on the previous tree, before this
+tree's multiplier split and new programs.
+
 Multiplier modules alone (`synth-mmul`, unplaced): lane -314, quotient path
 -1,375 (register to register -65), low product -488, accumulator -16,204
-(an unbuffered bank-select decode), resolve -5,098, B rows met.
+(an unbuffered bank-select decode), resolve -5,098, B rows met. The control
+modules of the split, on this tree: copy +1,691, preparation +183, slot
+control -415 and beat issue -3,785 register to register (the issue's slot
+pick is a tree of pairwise compares, -13,980 as a chain), with paths from
+the module inputs up to -4,674 through unbuffered slot-number fanout.
 
 ## Known issues
 
 Each line is a failing test, a missed target or a feature not built yet.
 
+- KEY_LOAD of RSA keys is not staged by the dispatcher and completes
+  NOT_SUPPORTED. The load programs run at the engine ports
+  (`test-engine-rsa`), but the dispatcher has no context run followed by a
+  copy from the context into the slot layout, with the slot reservation
+  released on every failure path. RSA_CRT_SIGN therefore has no key at the
+  top level and ends KEY_ACCESS. The top-level tests `top_rsa_sign`,
+  `top_rsa_pq`, `top_rsa_fault`, their Python checks and the RSA part of
+  `top_key_access` fail for this reason (`test-top`).
 - RSA-2048 CRT sign takes 218,000 cycles against the target of 200,000
-  (`test-engine-rsa`, case `rsa_sign_2048_budget`). The two interleaved
-  chains issue a product every 146 cycles per chain, set by the 7-cycle
-  quotient loop and the 19-cycle dependent start. With a 6-cycle dependent
-  start the schedule estimate is about 192,000.
-- RSA is not reachable at the top level: the dispatcher completes
-  RSA_CRT_SIGN and RSA_PUBLIC NOT_SUPPORTED and has no m < N or e check yet.
-  RSA-4096 CRT sign is not in the ROM, because its length (about 1.4 million
-  cycles) does not fit the 20-bit remaining count. KEY_LOAD of RSA keys has
-  no program: its n' values need a 64-bit product written back, which no unit
-  has yet.
-- The RSA verify uses e's whole 4-byte field (16 two-bit windows, about 8,000
-  cycles at RSA-2048), not e's bit length.
-- A dependent 1,024-bit product starts 19 cycles after its producer's last
+  (`test-engine-rsa`, case `rsa_sign_2048_budget`), the best figure after
+  two attempts. The two interleaved chains wait 146 cycles from one product
+  to its dependent, against 128 if the multiplier's issue rate were the
+  limit. The dependent 1,024-bit start is now 14 cycles, which would give
+  about 211,000 if the program were shortened to its work, and the 6-cycle
+  start of the plan about 200,000.
+- A dependent 1,024-bit product starts 14 cycles after its producer's last
   iteration against the target of 6 (`test-mmul`, case
-  `mmul-figure-dependent-start-1024`). Streaming the resolving result into
-  the consumer is not built. The plan's floor with this pipeline is 8.
-- A lone 256-bit product takes 41 cycles from accept to write-back against
-  36 (`test-mmul`, case `mmul-figure-latency-256-alone`). The plan's
-  structural best is about 38.
+  `mmul-figure-dependent-start-1024`). A lone 256-bit product takes 41 cycles
+  from accept to write-back against 36 (`mmul-figure-latency-256-alone`).
+  Both figures have had two attempts.
 - The multiplier's A operand rows and result rows are still flops (about
-  27 kbit per engine), `msl_mmul.sv` is about 1,230 lines and is not split,
-  and the quotient path's three-stage split is not built.
+  27 kbit per engine), and the quotient path's third-stage split is not
+  built.
 - Timing at 2.5 ns is not met in the unplaced netlists (table above), and
-  only `msl_dma` has been placed. One engine synthesizes in 50 minutes and
-  6.6 GB (`synth-engine`), with 66,454 flops in the multiplier alone, so the
-  engine is over the 40,000-cell size that the flow places whole and has not
-  been placed. `make synth` of the whole `msl_pke` and `msl_pke_rot` has not
-  been run.
-- The constant-time proof (`make formal-ct`, depth 920; `make formal-ct-ci`,
-  depth 24) has no result: the two-engine model at 16-bit words does not get
-  through Yosys preparation in 10 GB (out of memory after about 35 minutes).
-  The operand RAM rows and the scalar unit's register size need parameters to
-  make the model small, and `msl_engine` does not pass the multiplier's slot
-  parameters through yet. The same property runs as a concurrent assertion in
-  `test-ct-pair`.
-- Hang: after an FLR of a VF whose sign job was staging with operand reads
-  outstanding, the next KEY_LOAD of the PF gets no completion until another
-  FLR is served (`test-top-long`, case `flr_stages`, job 29, 200,000 cycles
-  without a completion). The later errors of that run follow from it, and the
-  cases after it (two functions at once, a falling `func_enable`, the PF, and
-  an FLR in the first cycle after reset) are not reached. The cause is not
-  yet found.
-- A KEY_LOAD met by tamper 10 cycles after its last key read completes
-  SUCCESS, where the testbench expects TAMPER (`test-top-long`, case
-  `tamper_stages`). The specification makes a job TAMPER until its
-  completion is taken for writing, a point inside the queue manager that
-  the testbench cannot see, so the rule or the test must be made exact.
-- Root-of-trust build: a tamper pulse that begins and ends while a fuse
-  loader KEY_LOAD waits to be taken by the dispatcher can let that one slot
-  load after the zeroization.
-- Two FLRs at once are served one after the other, so with slow memory the
-  second one's `flr_done` could pass 2,000 cycles.
-- ECDSA verify, EC keygen, ECDH, X25519, P-384, P-521 and KEY_LOAD of other
-  key types have no program yet and complete NOT_SUPPORTED. The
-  point-coordinate range checks belong to those programs.
-- Mixed RSA-4096 and P-256 traffic across queues has not been measured,
-  because RSA is not dispatched yet.
-- Z^-1 in the sign program is not blinded. k^-1 is computed as (k b)^-1 b
-  with b from the blinding word.
-- Mutant survivors: row 7 (a reset value that every allocation overwrites),
-  and rows 23 and 31, argued equivalent in `dv/known_failures.txt` but not
-  proved with eqy or mcy. Rows 21 and 22 are waived as equivalent by
-  argument.
-- `make ci` aims at 30 minutes on 8 cores (30 minutes wall and 109 CPU-minutes, clean clone and empty HOME, with a synthesis and a long test run sharing the machine). The two largest items
-  are the `msl_pke` builds of `test-top` and `test-pke-smoke`, which could
-  share one build. On 2 cores it is estimated, not measured, at about 60 to 70 minutes (109 CPU-minutes on two cores).
+  only `msl_dma` has been placed. The full `make synth` of `msl_pke` was
+  started this time on a copy of the tree at the start of the work; its
+  first run was stopped by the kernel's out-of-memory killer on the shared
+  machine, and the second had not finished when this was written. The
+  constant table (57 entries of 1,024 bits) and the microcode ROM (7,064
+  entries) grew with the new programs and have not been synthesized.
+- The constant-time proof is bounded at 12 cycles after reset
+  (`make formal-ct-ci` passes, about 5 CPU-minutes and under 1 GB). The
+  16-bit program runs 900 cycles, so the proof covers its first instructions
+  only, not the blinding, a whole window or the program's end.
+  `make formal-ct` (depth 920) cannot reach its depth and fails on its time
+  limit. `make formal-ct-leak` shows the proof failing on a planted leak in a
+  copy of the tree. Beyond the proof's depth, control equality is checked in
+  simulation only, by `test-ct-pair` on full-size engines.
+- `flr_stages` and `tamper_stages` (`test-top-long`) were not run through
+  make on this tree. The hang after an FLR during staging is fixed (the DMA
+  dropped the B response of a reset function's completion write, and the
+  queue manager stayed one response behind), and `tamper_stages` passed on a
+  build of this tree run by hand, but the `flr_stages` cases of two
+  functions at once, a falling `func_enable`, the PF and an FLR in the first
+  cycle after reset have not been seen to pass. The worst `flr_done` figure
+  in the table comes from the previous tree.
+- Two FLRs at once are served one after the other, because the reset bus
+  carries one function. With slow memory the second one's `flr_done` could
+  pass 2,000 cycles. Not measured.
+- The four-engine scaling figure (4.00) was measured on the previous tree
+  and has not been re-run since the DMA, queue manager and dispatcher
+  changes. Mixed RSA-4096 and P-256 traffic across queues has not been
+  measured, because RSA signs cannot be loaded at the top level.
+- The P-384 and P-521 programs use subroutines to fit the ROM and are slower
+  than the P-256 ones. The P-384 lengths have about 4 % margin over the
+  measured end of work. P-521 runs at the engine level only in
+  `test-engine-ec-p521`, outside CI, because its edge set simulates about
+  26 million cycles.
+- The RSA verify-after-sign and RSA_PUBLIC use e's whole 4-byte field (16
+  two-bit windows), not e's bit length.
+- Z^-1 in the sign program and the Z0 inverse of X25519 are not blinded.
+  k^-1 is computed as (k b)^-1 b with b from the blinding word.
+- The X25519 ladder-relation FAULT path is exercised only in the Python
+  model (`test-ucode-model-x25519`, bit flips before the check), not on the
+  RTL.
+- The formal configuration of the multiplier with 4 small slots of 4 words
+  trips `result_below_twice_modulus` in `msl_mmul_chk` in simulation; 16-word
+  slots pass. Whether the checker or the multiplier is at fault is not
+  known.
+- Mutant survivors: rows 7, 21, 22, 23 and 31 (`dv/known_failures.txt`). Row
+  32 replaced row 5, whose line the staging rewrite removed. `make
+  mutants-equiv` (outside CI) sets up a lock-step proof for each row, but
+  none is proved: 31 fails induction, 22 fails its base case on the
+  accumulator RAM read data, 23 is undecided and 7 has not been run. Row 21
+  cannot hold at the sequencer's ports because the tag order is visible there;
+  it and row 22 are waived by argument.
+- The dispatcher bench's build grew to about 10 minutes on a loaded machine,
+  because its 4,096-bit helpers land in one generated function.
+- The testbench's READY figure counts from the previous reset release, so it
+  overstates the time by about 9 cycles.
 - `make elab` reads each top with the engine's plain-port leaf modules as
   black boxes and one engine whole. Combinational loops across module
   boundaries are found by Verilator in `make lint`, not by Yosys.
