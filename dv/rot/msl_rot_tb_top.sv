@@ -431,10 +431,10 @@ module msl_rot_tb_top;
                       input int in_addr, input int out_addr, input bit wait_end = 1);
     desc_t desc;
     byte unsigned in_bytes[$];
-    run_is_sign = 1;
     byte unsigned zeros[$];
     bit [255:0] e = rng.wide256();
     bit [255:0] key;
+    run_is_sign = 1;
     desc = make_desc(
         8'h01,
         8'h00,
