@@ -79,7 +79,11 @@ specification on any of `NUM_ENGINES` engines (1 to 4, default 4), with the
 private key inline in the input buffer or in a key slot, except KEY_LOAD of
 RSA keys. That one pair still completes NOT_SUPPORTED, so RSA_CRT_SIGN has no
 key slot to use at the top level and ends KEY_ACCESS. The root-of-trust build
-runs the same jobs with keys loaded from fuses.
+runs the same jobs with keys loaded from fuses. At the top level, `test-top`
+runs P-256 sign, verify, key generation and ECDH, X25519, RSA-2048 public and
+the range-check refusals at every curve against the reference model and
+OpenSSL; P-384, P-521, RSA-3072 and RSA-4096 jobs run there in
+`test-top-long`, which was not run on this tree.
 
 - Registers: 64 pages of 4 KiB, queue blocks live in the bound function's
   page, PF-only binding, weights, caps and key-slot commands, the accept and
@@ -201,7 +205,7 @@ reasons and count as known failures.
 | Zeroization of all 32 full slots (command, PF FLR) | at most 512 cycles | 387, 391 | `test-keystore` |
 | READY after reset | at most 1,024 cycles | 399, counted from the previous reset release (about 9 cycles early) | `test-pke-smoke` |
 | Reads and writes outstanding on AXI | 16 and 8 | 16 and 8 | `test-dma` |
-| `make ci` on 8 cores, from a clean clone | aim 30 minutes | 30 minutes wall and 109 CPU-minutes, clean clone and empty HOME, with a synthesis and a long test run sharing the machine | `.ci/run` |
+| `make ci` on 8 cores, from a clean clone | aim 30 minutes | 40 minutes wall (2,378 s) and 178 CPU-minutes, clean clone and empty HOME, with a synthesis sharing the machine; 3,362 verdicts passed, 14 known failures | `.ci/run` |
 
 The P-256 sign program is padded to a fixed 50,000 cycles, so the count
 cannot depend on when the work ends. The blinded scalar is split into three
@@ -322,8 +326,14 @@ Each line is a failing test, a missed target or a feature not built yet.
   accumulator RAM read data, 23 is undecided and 7 has not been run. Row 21
   cannot hold at the sequencer's ports because the tag order is visible there;
   it and row 22 are waived by argument.
-- The dispatcher bench's build grew to about 10 minutes on a loaded machine,
-  because its 4,096-bit helpers land in one generated function.
+- `make ci` takes 40 minutes and 178 CPU-minutes on 8 cores, over the aim
+  of 30 minutes. On 2 cores it is estimated, not measured, at 90 to 100
+  minutes. The largest items are the `msl_pke` build (about 16 minutes of
+  wall time at 4 jobs), the Yosys elaboration, and the dispatcher bench,
+  whose build grew to several minutes because its 4,096-bit helpers land in
+  one generated function and which three dispatcher mutant rows rebuild
+  (about 7 minutes each). Five engine-level benches each build a whole
+  engine.
 - The testbench's READY figure counts from the previous reset release, so it
   overstates the time by about 9 cycles.
 - `make elab` reads each top with the engine's plain-port leaf modules as
