@@ -80,7 +80,7 @@ private key inline in the input buffer or in a key slot, except KEY_LOAD of
 RSA keys. That one pair still completes NOT_SUPPORTED, so RSA_CRT_SIGN has no
 key slot to use at the top level and ends KEY_ACCESS. The root-of-trust build
 runs the same jobs with keys loaded from fuses. At the top level, `test-top`
-runs P-256 sign, verify, key generation and ECDH, X25519, RSA-2048 public and
+runs P-256 sign, verify, key generation and ECDH, X25519, RSA_PUBLIC and
 the range-check refusals at every curve against the reference model and
 OpenSSL; P-384, P-521, RSA-3072 and RSA-4096 jobs run there in
 `test-top-long`, which was not run on this tree.
