@@ -233,6 +233,7 @@ rather than logic depth. All figures are ASAP7 RVT at the slow corner with a
 | `msl_scalar` | 49,063 | 7,004 | none | -105,081 (unplaced) | `synth-engine` |
 | `msl_opram` | 39,037 | 2,080 | 16 `fakeregfile_128x64` | -49,323 (unplaced) | `synth-engine` |
 | `msl_engine` whole | 1,166,304 | 98,620 | 42 `fakeregfile_128x64` | -1,063,765 (unplaced) | `synth-engine` |
+| `msl_pke` whole, four engines, on the tree before this one's multiplier split and new programs | 4,941,853 | 434,904 | 168 `fakeregfile_128x64`, 16 `fakeram7_256x256` | not timed (static timing of the netlist had not finished) | `synth-pke` (8,350 s, 6.7 GB) |
 | `msl_dma` placed, with the flow's repair | 38,792 | 6,746 | none | 0 (met, worst path 516 ps slack) | `pnr-engine PNR_DESIGN=msl_dma` |
 
 The unit rows above were synthesized on the previous tree, before this
@@ -274,10 +275,11 @@ Each line is a failing test, a missed target or a feature not built yet.
   27 kbit per engine), and the quotient path's third-stage split is not
   built.
 - Timing at 2.5 ns is not met in the unplaced netlists (table above), and
-  only `msl_dma` has been placed. The full `make synth` of `msl_pke` was
-  started this time on a copy of the tree at the start of the work; its
-  first run was stopped by the kernel's out-of-memory killer on the shared
-  machine, and the second had not finished when this was written. The
+  only `msl_dma` has been placed. `make synth-pke` finished once, on a copy
+  of the tree from before this tree's multiplier split and new programs
+  (4.9 million cells, 434,904 flops, 2.3 hours and 6.7 GB; a first run was
+  stopped by the out-of-memory killer on the shared machine), but its static
+  timing had not finished, and `synth-rot` has not been run. The
   constant table (57 entries of 1,024 bits) and the microcode ROM (7,064
   entries) grew with the new programs and have not been synthesized.
 - The constant-time proof is bounded at 12 cycles after reset
