@@ -13,37 +13,28 @@ TESTS += test-engine-ec
 
 .PHONY: test-engine-ec test-engine-ec-p521 test-engine-ec-sweep
 
+# One run of the bench: random keys per program, sizes, log name and verdict name
+define engine_ec_run
+@mkdir -p $(ENGINE_EC_DIR)
+@BUILD=$(BUILD) scripts/run_test.sh $@ bash -c 'set -o pipefail && $(ENGINE_EC_BUILD_CMD) && \
+  $(ENGINE_EC_DIR)/sim/msl_engine_ec_tb +seed=$(ENGINE_EC_SEED) +random_jobs=$(1) +sizes=$(2) \
+    +verilator+rand+reset+2 +verilator+seed+$(ENGINE_EC_SEED) +verilator+error+limit+1000 \
+    | tee $(ENGINE_EC_DIR)/$(3).log && \
+  failures=$$(grep -c "Assertion failed" $(ENGINE_EC_DIR)/$(3).log); \
+  if [ "$$failures" -eq 0 ]; then echo "TEST $(4) PASS"; \
+  else echo "TEST $(4) FAIL $$failures assertion failures"; fi'
+endef
+
 # Edge cases and one random key per program and size; every job of a program must take
 # the program's fixed length
 test-engine-ec:
-	@mkdir -p $(ENGINE_EC_DIR)
-	@BUILD=$(BUILD) scripts/run_test.sh $@ bash -c 'set -o pipefail && $(ENGINE_EC_BUILD_CMD) && \
-	  $(ENGINE_EC_DIR)/sim/msl_engine_ec_tb +seed=$(ENGINE_EC_SEED) +random_jobs=1 +sizes=$(ENGINE_EC_SIZES) \
-	    +verilator+rand+reset+2 +verilator+seed+$(ENGINE_EC_SEED) +verilator+error+limit+1000 \
-	    | tee $(ENGINE_EC_DIR)/sim.log && \
-	  failures=$$(grep -c "Assertion failed" $(ENGINE_EC_DIR)/sim.log); \
-	  if [ "$$failures" -eq 0 ]; then echo "TEST ec_assertions PASS"; \
-	  else echo "TEST ec_assertions FAIL $$failures assertion failures"; fi'
+	$(call engine_ec_run,1,$(ENGINE_EC_SIZES),sim,ec_assertions)
 
 # The same edge cases and one random key at P-521, outside make test
 test-engine-ec-p521:
-	@mkdir -p $(ENGINE_EC_DIR)
-	@BUILD=$(BUILD) scripts/run_test.sh $@ bash -c 'set -o pipefail && $(ENGINE_EC_BUILD_CMD) && \
-	  $(ENGINE_EC_DIR)/sim/msl_engine_ec_tb +seed=$(ENGINE_EC_SEED) +random_jobs=1 +sizes=p521 \
-	    +verilator+rand+reset+2 +verilator+seed+$(ENGINE_EC_SEED) +verilator+error+limit+1000 \
-	    | tee $(ENGINE_EC_DIR)/p521.log && \
-	  failures=$$(grep -c "Assertion failed" $(ENGINE_EC_DIR)/p521.log); \
-	  if [ "$$failures" -eq 0 ]; then echo "TEST ec_p521_assertions PASS"; \
-	  else echo "TEST ec_p521_assertions FAIL $$failures assertion failures"; fi'
+	$(call engine_ec_run,1,p521,p521,ec_p521_assertions)
 
 # 64 random keys per program and size, run by hand and not part of make test. At all three
 # sizes it simulates about 180 million cycles; ENGINE_EC_SWEEP_SIZES=p256 keeps to one size.
 test-engine-ec-sweep:
-	@mkdir -p $(ENGINE_EC_DIR)
-	@BUILD=$(BUILD) scripts/run_test.sh $@ bash -c 'set -o pipefail && $(ENGINE_EC_BUILD_CMD) && \
-	  $(ENGINE_EC_DIR)/sim/msl_engine_ec_tb +seed=$(ENGINE_EC_SEED) +random_jobs=64 +sizes=$(ENGINE_EC_SWEEP_SIZES) \
-	    +verilator+rand+reset+2 +verilator+seed+$(ENGINE_EC_SEED) +verilator+error+limit+1000 \
-	    | tee $(ENGINE_EC_DIR)/sweep.log && \
-	  failures=$$(grep -c "Assertion failed" $(ENGINE_EC_DIR)/sweep.log); \
-	  if [ "$$failures" -eq 0 ]; then echo "TEST ec_sweep_assertions PASS"; \
-	  else echo "TEST ec_sweep_assertions FAIL $$failures assertion failures"; fi'
+	$(call engine_ec_run,64,$(ENGINE_EC_SWEEP_SIZES),sweep,ec_sweep_assertions)
