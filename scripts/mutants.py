@@ -155,31 +155,53 @@ def copy_mutated(row, work, items=("rtl", "dv", "scripts", "syn", "Makefile")):
     return True
 
 
+def build_failure(work, text):
+    build_logs = "".join(p.read_text(errors="replace") for p in (work / "build").rglob("*build*.log"))
+    compile_error = r"%Error: \S+\.sv:\d+:\d+:|%Error: Exiting due to|^\S+\.(cpp|h):\d+:\d+: error:"
+    return bool(re.search(compile_error, text + build_logs, re.M)) or "exit status 127" in text
+
+
 def run_one(row, build, baseline, make_jobs=2):
+    """Run the row's bench on its copy and stop it at the first case that fails there and not on the tree."""
     work = Path(build) / f"m{row['id']}"
     if not copy_mutated(row, work):
         return row, "FAIL line gone, the row must be redrawn"
-    process = subprocess.Popen(["make", "--no-print-directory", row["test"], "BUILD=build", f"JOBS={make_jobs}"],
-                               cwd=work, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
-                               start_new_session=True)
-    try:
-        returncode = process.wait(timeout=MUTANT_SECONDS)
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.wait()
-        return row, f"FAIL wall-clock time-out after {MUTANT_SECONDS} s, not a kill"
     log = work / "build" / "logs" / f"{row['test']}.log"
+
+    # Line-buffered output from every process of the bench, so a verdict reaches the log when it is printed
+    environment = dict(os.environ, PYTHONUNBUFFERED="1")
+    command = ["make", "--no-print-directory", row["test"], "BUILD=build", f"JOBS={make_jobs}"]
+    process = subprocess.Popen(["stdbuf", "-oL", "-eL"] + command, cwd=work, env=environment,
+                               stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, start_new_session=True)
+    deadline = time.monotonic() + MUTANT_SECONDS
+    killed_by = None
+    returncode = None
+    while returncode is None:
+        try:
+            returncode = process.wait(timeout=2)
+        except subprocess.TimeoutExpired:
+            pass
+        text = log.read_text(errors="replace") if log.exists() else ""
+        newly_failed = [n for n, v in VERDICT.findall(text) if v == "FAIL" and baseline.get(n) != "FAIL"]
+        if returncode is None and newly_failed:
+            killed_by = newly_failed[0]
+        if returncode is None and (killed_by or time.monotonic() > deadline):
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            break
+    if killed_by is None and returncode is None:
+        return row, f"FAIL wall-clock time-out after {MUTANT_SECONDS} s, not a kill"
+
     text = log.read_text(errors="replace") if log.exists() else ""
-    verdicts = dict(VERDICT.findall(text))
+    verdicts = VERDICT.findall(text)
     if not verdicts:
         return row, f"FAIL no verdict (make exit {returncode})"
-    build_logs = "".join(p.read_text(errors="replace") for p in (work / "build").rglob("*build*.log"))
-    compile_error = r"%Error: \S+\.sv:\d+:\d+:|%Error: Exiting due to|^\S+\.(cpp|h):\d+:\d+: error:"
-    if re.search(compile_error, text + build_logs, re.M) or "exit status 127" in text:
+    if build_failure(work, text):
         return row, "FAIL mutant does not build, the row must be replaced"
-    newly_failed = sorted(n for n, v in verdicts.items() if v == "FAIL" and baseline.get(n) != "FAIL")
+    newly_failed = [n for n, v in verdicts if v == "FAIL" and baseline.get(n) != "FAIL"]
     if newly_failed:
-        return row, f"PASS killed by {newly_failed[0]}"
+        stopped = ", bench stopped there" if killed_by else ""
+        return row, f"PASS killed by {newly_failed[0]}{stopped}"
     return row, "FAIL survived"
 
 
