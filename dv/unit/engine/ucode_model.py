@@ -8,6 +8,7 @@ affine computation.
 """
 
 import argparse
+import functools
 import os
 import random
 import sys
@@ -24,6 +25,13 @@ CONSTS = [value for _, value, _ in curve.p256_constants() + curve.p384_constants
 
 class ModelError(Exception):
     pass
+
+
+# A program loads a few moduli and multiplies thousands of times under each, and one
+# inverse modulo R costs about ten products at 4,096 bits, so the inverses are kept.
+@functools.lru_cache(maxsize=256)
+def negated_inverse(n, bits):
+    return -pow(n, -1, 1 << bits) % (1 << bits)
 
 
 class Engine:
@@ -71,9 +79,9 @@ class Engine:
             raise ModelError("multiplier operand B not below 2N")
         rbits = 64 * words + 2
         r = 1 << rbits
-        if ((-pow(n, -1, 1 << 64)) % (1 << 64)) != ninv and n % 2:
+        if negated_inverse(n, 64) != ninv and n % 2:
             raise ModelError("n' does not match the modulus")
-        m = (-a * b * pow(n, -1, r)) % r
+        m = (a * b * negated_inverse(n, rbits)) % r
         out = (a * b + m * n) >> rbits
         if out >= 2 * n:
             raise ModelError("Montgomery product not below 2N")
@@ -311,9 +319,15 @@ def stage(engine, e, d, entropy):
 EC_SOURCES = ["p256_sign.py", "p256_verify.py", "p256_ecdh.py", "p384_ec.py", "p521_ec.py"]
 
 
-def load_program(name):
+# One assembly per run, because the scheduler takes longer than most programs' cases
+@functools.lru_cache(maxsize=None)
+def assembled():
     sources = [os.path.join(ROOT, "rtl", "ucode", source) for source in EC_SOURCES]
-    code, programs = ucode_asm.assemble(sources)
+    return ucode_asm.assemble(sources)
+
+
+def load_program(name):
+    code, programs = assembled()
     prog = [p for p in programs if p["name"] == name][0]
     return code, prog
 
