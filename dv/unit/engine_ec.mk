@@ -6,8 +6,6 @@ ENGINE_EC_SIZES ?= p256,p384
 ENGINE_EC_SWEEP_SIZES ?= p256,p384,p521
 ENGINE_EC_SOURCES := dv/unit/engine_ec/msl_engine_ec_if.sv dv/unit/engine_ec/msl_engine_ec_pkg.sv \
                      dv/unit/engine_ec/msl_engine_ec_tb.sv
-ENGINE_EC_BUILD_CMD = $(VERILATOR) $(ENGINE_SIGN_VFLAGS) --top-module msl_engine_ec_tb --Mdir $(ENGINE_EC_DIR)/sim \
-	    -o msl_engine_ec_tb -f rtl/common.f $(OSSL_DPI_SOURCES) $(ENGINE_SIGN_RTL) $(ENGINE_EC_SOURCES)
 
 TESTS += test-engine-ec
 
@@ -16,8 +14,8 @@ TESTS += test-engine-ec
 # One run of the bench: random keys per program, sizes, log name and verdict name
 define engine_ec_run
 @mkdir -p $(ENGINE_EC_DIR)
-@BUILD=$(BUILD) scripts/run_test.sh $@ bash -c 'set -o pipefail && $(ENGINE_EC_BUILD_CMD) && \
-  $(ENGINE_EC_DIR)/sim/msl_engine_ec_tb +seed=$(ENGINE_EC_SEED) +random_jobs=$(1) +sizes=$(2) \
+@BUILD=$(BUILD) scripts/run_test.sh $@ bash -c 'set -o pipefail && $(ENGINE_TB_CHECK) && \
+  $(ENGINE_TB) +bench=ec +seed=$(ENGINE_EC_SEED) +random_jobs=$(1) +sizes=$(2) \
     +verilator+rand+reset+2 +verilator+seed+$(ENGINE_EC_SEED) +verilator+error+limit+1000 \
     | tee $(ENGINE_EC_DIR)/$(3).log && \
   failures=$$(grep -c "Assertion failed" $(ENGINE_EC_DIR)/$(3).log); \
@@ -27,14 +25,14 @@ endef
 
 # Edge cases and one random key per program and size; every job of a program must take
 # the program's fixed length
-test-engine-ec:
+test-engine-ec: engine-bench
 	$(call engine_ec_run,1,$(ENGINE_EC_SIZES),sim,ec_assertions)
 
 # The same edge cases and one random key at P-521, outside make test
-test-engine-ec-p521:
+test-engine-ec-p521: engine-bench
 	$(call engine_ec_run,1,p521,p521,ec_p521_assertions)
 
 # 64 random keys per program and size, run by hand and not part of make test. At all three
 # sizes it simulates about 180 million cycles; ENGINE_EC_SWEEP_SIZES=p256 keeps to one size.
-test-engine-ec-sweep:
+test-engine-ec-sweep: engine-bench
 	$(call engine_ec_run,64,$(ENGINE_EC_SWEEP_SIZES),sweep,ec_sweep_assertions)

@@ -14,9 +14,24 @@ OSSL_DPI_SOURCES := dv/common/msl_ossl_pkg.sv dv/common/msl_ossl_dpi.c
 ENGINE_SIGN_SOURCES := dv/unit/engine_sign/msl_engine_sign_if.sv \
                        dv/unit/engine_sign/msl_engine_sign_pkg.sv dv/unit/engine_sign/msl_engine_sign_tb.sv
 
+# One build of the engine serves the sign, NIST-curve, X25519 and RSA benches, and +bench= picks
+# the one that runs. A failed build removes the binary, so no bench runs a stale one.
+ENGINE_TB_DIR := $(BUILD)/engine_tb
+ENGINE_TB := $(ENGINE_TB_DIR)/sim/msl_engine_tb
+ENGINE_TB_SOURCES = $(ENGINE_SIGN_SOURCES) $(ENGINE_EC_SOURCES) $(ENGINE_X25519_SOURCES) \
+                    dv/unit/engine_rsa/msl_engine_rsa_tb.sv dv/unit/engine/msl_engine_tb.sv
+ENGINE_TB_CHECK = test -x $(ENGINE_TB) || { tail -20 $(ENGINE_TB_DIR)/build.log; \
+                  echo "no engine testbench binary, see $(ENGINE_TB_DIR)/build.log"; exit 1; }
+
 TESTS += test-ossl-dpi test-engine-sign
 
-.PHONY: test-ossl-dpi test-engine-sign
+.PHONY: test-ossl-dpi test-engine-sign engine-bench
+
+engine-bench:
+	@mkdir -p $(ENGINE_TB_DIR)
+	@$(VERILATOR) $(ENGINE_SIGN_VFLAGS) -Idv/unit/engine_ec -Idv/unit/engine_x25519 --top-module msl_engine_tb \
+	  --Mdir $(ENGINE_TB_DIR)/sim -o msl_engine_tb -f rtl/common.f $(OSSL_DPI_SOURCES) $(ENGINE_SIGN_RTL) \
+	  $(ENGINE_TB_SOURCES) >$(ENGINE_TB_DIR)/build.log 2>&1 || rm -f $(ENGINE_TB)
 
 test-ossl-dpi:
 	@mkdir -p $(ENGINE_SIGN_DIR)
@@ -28,13 +43,11 @@ test-ossl-dpi:
 # The run goes on past assertion failures so that every group gets its verdict, and
 # the failures are counted from the log afterwards. The signature file is checked again
 # by Python cryptography.
-test-engine-sign:
+test-engine-sign: engine-bench
 	@mkdir -p $(ENGINE_SIGN_DIR)
 	@rm -f $(ENGINE_SIGN_DIR)/p256_signatures.txt $(ENGINE_SIGN_DIR)/p256_sign_jobs.txt
-	@BUILD=$(BUILD) scripts/run_test.sh $@ bash -c 'set -o pipefail && \
-	  $(VERILATOR) $(ENGINE_SIGN_VFLAGS) --top-module msl_engine_sign_tb --Mdir $(ENGINE_SIGN_DIR)/sim \
-	    -o msl_engine_sign_tb -f rtl/common.f $(OSSL_DPI_SOURCES) $(ENGINE_SIGN_RTL) $(ENGINE_SIGN_SOURCES) && \
-	  $(ENGINE_SIGN_DIR)/sim/msl_engine_sign_tb +seed=$(ENGINE_SIGN_SEED) \
+	@BUILD=$(BUILD) scripts/run_test.sh $@ bash -c 'set -o pipefail && $(ENGINE_TB_CHECK) && \
+	  $(ENGINE_TB) +bench=sign +seed=$(ENGINE_SIGN_SEED) \
 	    +verilator+rand+reset+2 +verilator+seed+$(ENGINE_SIGN_SEED) +verilator+error+limit+$(ENGINE_SIGN_ERROR_LIMIT) \
 	    +cases=dv/tests/cases/p256_sign_edges.txt \
 	    +signatures=$(ENGINE_SIGN_DIR)/p256_signatures.txt +jobs=$(ENGINE_SIGN_DIR)/p256_sign_jobs.txt \

@@ -18,10 +18,8 @@ test-ucode-model-x25519:
 # Runs past assertion failures so every group gets its verdict, then counts them
 define engine_x25519_run
 	@mkdir -p $(ENGINE_X25519_DIR)
-	@BUILD=$(BUILD) scripts/run_test.sh $(1) bash -c 'set -o pipefail && \
-	  $(VERILATOR) $(ENGINE_SIGN_VFLAGS) --top-module msl_engine_x25519_tb --Mdir $(ENGINE_X25519_DIR)/sim \
-	    -o msl_engine_x25519_tb -f rtl/common.f $(OSSL_DPI_SOURCES) $(ENGINE_SIGN_RTL) $(ENGINE_X25519_SOURCES) && \
-	  $(ENGINE_X25519_DIR)/sim/msl_engine_x25519_tb +seed=$(ENGINE_X25519_SEED) +random=$(2) \
+	@BUILD=$(BUILD) scripts/run_test.sh $(1) bash -c 'set -o pipefail && $(ENGINE_TB_CHECK) && \
+	  $(ENGINE_TB) +bench=x25519 +seed=$(ENGINE_X25519_SEED) +random=$(2) \
 	    +verilator+rand+reset+2 +verilator+seed+$(ENGINE_X25519_SEED) +verilator+error+limit+1000 \
 	    +cases=dv/tests/cases/x25519_edges.txt +run=$(3) | tee $(ENGINE_X25519_DIR)/$(1).sim.log && \
 	  failures=$$(grep -c "Assertion failed" $(ENGINE_X25519_DIR)/$(1).sim.log); \
@@ -30,9 +28,9 @@ define engine_x25519_run
 endef
 
 # The cases marked ci and two random keys
-test-engine-x25519:
+test-engine-x25519: engine-bench
 	$(call engine_x25519_run,$@,2,ci)
 
 # Every directed case and 64 random keys and u, outside make test for its run time
-test-engine-x25519-sweep:
+test-engine-x25519-sweep: engine-bench
 	$(call engine_x25519_run,$@,64,sweep)

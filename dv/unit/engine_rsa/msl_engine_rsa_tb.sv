@@ -1,11 +1,13 @@
 // RSA public and CRT sign jobs at the engine ports, checked against OpenSSL BN_mod_exp
-module msl_engine_rsa_tb;
+module msl_engine_rsa_tb (
+    input logic clk,
+    output logic rst_n,
+    msl_eng_if eng
+);
   import msl_pkg::*;
   import msl_ossl_pkg::*;
   import msl_engine_sign_pkg::*;
 
-  localparam int WORD_BITS = 64;
-  localparam int LANES = 8;
   localparam int MAX_BITS = 4096;
   localparam int MAX_BYTES = MAX_BITS / 8;
   localparam int RSA_FIELDS = 17;
@@ -55,23 +57,9 @@ module msl_engine_rsa_tb;
     F_RQ
   } field_e;
 
-  logic clk;
   msl_engine_sign_if tb (.clk(clk));
-  msl_eng_if #(.WORD_BITS(WORD_BITS)) eng ();
 
-  msl_engine #(
-      .WORD_BITS(WORD_BITS),
-      .LANES(LANES)
-  ) dut (
-      .clk  (clk),
-      .rst_n(tb.rst_n),
-      .eng  (eng)
-  );
-
-  initial begin
-    clk = 1'b0;
-    forever #1.25 clk = ~clk;
-  end
+  assign rst_n = tb.rst_n;
 
   // Cycles left on the remaining count when the program reached END
   longint unsigned end_slack;
@@ -314,7 +302,7 @@ module msl_engine_rsa_tb;
       $fdisplay(sig_fd, "%s %0h %0h %s %0h", name, f[F_N], f[F_E], message, got);
   endtask
 
-  initial begin
+  initial begin : main
     string case_path;
     string sig_path;
     string line;
@@ -327,7 +315,9 @@ module msl_engine_rsa_tb;
     int bits;
     int fd;
     int code;
+    string bench;
 
+    if (!$value$plusargs("bench=%s", bench) || bench != "rsa") disable main;
     if (!$value$plusargs("cases=%s", case_path)) $fatal(1, "no +cases");
     if (!$value$plusargs("signatures=%s", sig_path)) $fatal(1, "no +signatures");
     sig_fd = $fopen(sig_path, "w");

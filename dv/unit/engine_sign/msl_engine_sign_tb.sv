@@ -1,11 +1,11 @@
-// Top of the P-256 sign testbench at the engine ports
-module msl_engine_sign_tb;
+// P-256 sign bench at the engine ports
+module msl_engine_sign_tb (
+    input logic clk,
+    output logic rst_n,
+    msl_eng_if eng
+);
   import msl_engine_sign_pkg::*;
 
-  localparam int WORD_BITS = 64;
-  localparam int LANES = 8;
-
-  logic clk;
   string case_path;
   string signature_path;
   string job_path;
@@ -13,25 +13,12 @@ module msl_engine_sign_tb;
 
   msl_engine_sign_if tb (.clk(clk));
 
-  msl_eng_if #(.WORD_BITS(WORD_BITS)) eng ();
+  assign rst_n = tb.rst_n;
 
-  msl_engine #(
-      .WORD_BITS(WORD_BITS),
-      .LANES(LANES)
-  ) dut (
-      .clk  (clk),
-      .rst_n(tb.rst_n),
-      .eng  (eng)
-  );
-
-  // 400 MHz
-  initial begin
-    clk = 1'b0;
-    forever #1.25 clk = ~clk;
-  end
-
-  initial begin
+  initial begin : main
     msl_engine_sign_test test;
+    string bench;
+    if (!$value$plusargs("bench=%s", bench) || bench != "sign") disable main;
     if (!$value$plusargs("cases=%s", case_path)) case_path = "dv/tests/cases/p256_sign_edges.txt";
     if (!$value$plusargs("signatures=%s", signature_path))
       signature_path = "build/engine_sign/p256_signatures.txt";

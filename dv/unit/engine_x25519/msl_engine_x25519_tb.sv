@@ -1,32 +1,14 @@
 // X25519 on one engine against OpenSSL, with the cycle count of every job
-module msl_engine_x25519_tb;
+module msl_engine_x25519_tb (
+    input logic clk,
+    output logic rst_n,
+    msl_eng_if eng
+);
   import msl_pkg::*;
   import msl_ossl_pkg::*;
   import msl_engine_x25519_pkg::*;
 
-  localparam int WORD_BITS = 64;
-  localparam int LANES = 8;
-
-  logic clk;
-  logic rst_n;
   longint unsigned cycle;
-
-  msl_eng_if #(.WORD_BITS(WORD_BITS)) eng ();
-
-  msl_engine #(
-      .WORD_BITS(WORD_BITS),
-      .LANES(LANES)
-  ) dut (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .eng  (eng)
-  );
-
-  // 400 MHz
-  initial begin
-    clk = 1'b0;
-    forever #1.25 clk = ~clk;
-  end
 
   initial cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
@@ -250,7 +232,7 @@ module msl_engine_x25519_tb;
   endfunction
 
   // MAIN
-  initial begin
+  initial begin : main
     msl_engine_x25519_job jobs[$];
     longint unsigned cycle_counts[$];
     longint unsigned first_count = 0;
@@ -264,6 +246,9 @@ module msl_engine_x25519_tb;
     string error;
     int randoms;
     int seed;
+    string bench;
+
+    if (!$value$plusargs("bench=%s", bench) || bench != "x25519") disable main;
 
     if (!$value$plusargs("cases=%s", case_path)) case_path = "dv/tests/cases/x25519_edges.txt";
     if (!$value$plusargs("random=%d", randoms)) randoms = 4;
