@@ -55,7 +55,10 @@ ci:
 
 # The CI run gives the largest builds and the elaboration more jobs, they are on its critical path
 ifneq ($(CI_WIDE_JOBS),)
-test-top test-pke-smoke test-rot test-engine-sign test-seq ci-check-elab-dpu: JOBS := $(CI_WIDE_JOBS)
+test-rot engine-bench test-seq ci-check-elab-dpu: JOBS := $(CI_WIDE_JOBS)
+endif
+ifneq ($(CI_TOP_JOBS),)
+test-top test-pke-smoke: JOBS := $(CI_TOP_JOBS)
 endif
 
 # A check whose exit status is its verdict, as one goal of the CI run

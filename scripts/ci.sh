@@ -7,7 +7,7 @@ rm -rf "$BUILD/logs"
 mkdir -p "$BUILD/logs"
 
 # Two build jobs per check on four cores or more, otherwise one check per core. The
-# largest builds take more jobs.
+# top-level build is the critical path and takes every core on eight or more.
 cores=$(nproc)
 if [ "$cores" -ge 4 ]; then
   jobs=2
@@ -18,6 +18,7 @@ else
 fi
 export JOBS=$jobs
 export CI_WIDE_JOBS=$((cores >= 8 ? 4 : (cores >= 2 ? 2 : 1)))
+export CI_TOP_JOBS=$((cores >= 8 ? cores : CI_WIDE_JOBS))
 
 # Compiler cache for the Verilator builds. A mutant copy differs from its bench in one
 # line, so most of its objects come from the cache.
@@ -29,31 +30,68 @@ if command -v ccache >/dev/null; then
   export CCACHE_MAXSIZE=20G
 fi
 
-# Longest builds first, then the remaining tests, the lint checks and the mutants, each
-# mutant after the run of its own bench
 lint=(lint-verilator lint-slang lint-rot lint-format)
 tests=$(make --no-print-directory -s print-tests)
-first=(test-top test-pke-smoke test-rot test-engine-sign test-seq ci-check-elab-dpu ci-check-elab-rot test-mmul test-mmul-w16 test-dispatch test-dma)
-rest=()
+
+# A table that cannot be read leaves a mutants entry without a log, which the summary counts as failed
+rules=$BUILD/ci_rules.mk
+python3 scripts/mutants.py rules >"$rules" || echo "CI_MUTANT_LOGS := mutants" >"$rules"
+mutants=$(sed -n 's/^CI_MUTANT_LOGS := //p' "$rules")
+mutants=${mutants:-mutants}
+if ! grep -q '^ci-mutant' "$rules"; then
+  echo "ci-mutants:" >>"$rules"
+  echo "	@scripts/run_test.sh mutants false" >>"$rules"
+fi
+
+# Make starts a goal whose prerequisite is still running only after it has started every
+# other goal, which held the top-level run for a quarter of an hour. So every test that
+# waits on a shared build, and every mutant that waits on its bench, runs in a sub-make
+# of its own group.
+declare -A group
+group[test-top]=top
+group[test-pke-smoke]=top
+group[test-dispatch]=dispatch
+group[test-keystore]=dispatch
+group[test-dispatch-one-engine]=dispatch-one
+for test in test-engine-ec test-engine-rsa test-engine-sign test-engine-x25519; do
+  group[$test]=engine
+done
+while read -r goal bench; do
+  group[$bench]=${group[$bench]:-${bench#test-}}
+  group[$goal]=${group[$bench]}
+done < <(sed -n 's/^\(ci-mutant[^:]*\): \(.*\)$/\1 \2/p' "$rules")
+
+# Longest first. A group takes the place of its first member.
+first=(test-top ci-check-elab-dpu test-rot test-engine-ec test-engine-rsa test-dispatch test-ct-pair
+  test-engine-sign test-seq test-dma test-mmul test-qm ci-check-elab-rot test-ucode-model-rsa
+  test-ucode-model-nist test-engine-x25519 test-mmul-w16 test-regs test-opram test-addsub)
+ordered=("${first[@]}")
 for test in $tests; do
   case " ${first[*]} " in
     *" $test "*) ;;
-    *) rest+=("$test") ;;
+    *) ordered+=("$test") ;;
   esac
 done
-# A table that cannot be read leaves a mutants entry without a log, which the summary counts as failed
-python3 scripts/mutants.py rules >"$BUILD/mutant_rules.mk" || : >"$BUILD/mutant_rules.mk"
-mutants=$(sed -n 's/^CI_MUTANT_LOGS := //p' "$BUILD/mutant_rules.mk")
-mutants=${mutants:-mutants}
-mutant_goals=$(sed -n 's/^\(ci-mutant[^:]*\): \(.*\)$/\2 \1/p' "$BUILD/mutant_rules.mk" |
-  awk 'BEGIN { n = split("test-seq test-mmul test-dispatch test-keystore test-dma test-qm test-regs test-addsub test-opram", order, " ")
-               for (i = 1; i <= n; i++) rank[order[i]] = i }
-       { print (($1 in rank) ? rank[$1] : 99), $2 }' | sort -n -s -k1,1 | awk '{ print $2 }')
-mutant_goals=${mutant_goals:-ci-mutants}
-goals=("${first[@]}" "${rest[@]}")
 for check in "${lint[@]}"; do
-  goals+=("ci-check-$check")
+  ordered+=("ci-check-$check")
 done
+ordered+=($(sed -n 's/^\(ci-mutant[^:]*\):.*$/\1/p' "$rules"))
 
-make --no-print-directory -k -j "$slots" -f Makefile -f "$BUILD/mutant_rules.mk" "${goals[@]}" $mutant_goals
+goals=()
+declare -A members
+for goal in "${ordered[@]}"; do
+  name=${group[$goal]:-}
+  if [ -z "$name" ]; then
+    goals+=("$goal")
+    continue
+  fi
+  [ -n "${members[$name]:-}" ] || goals+=("ci-group-$name")
+  members[$name]+=" $goal"
+done
+for name in "${!members[@]}"; do
+  echo "ci-group-$name:"
+  echo "	@\$(MAKE) --no-print-directory -f Makefile -f $rules${members[$name]}"
+done >>"$rules"
+
+make --no-print-directory -k -j "$slots" -f Makefile -f "$rules" "${goals[@]}"
 python3 scripts/summary.py "$BUILD" "${lint[@]}" elab-dpu elab-rot $tests $mutants

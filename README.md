@@ -62,6 +62,15 @@ the 30 mutant rows as one scheduled make run, and ends with a line
 `make test`, `make mutants` and the test targets listed below. Verilator
 builds go through ccache, with the cache inside the build folder.
 
+In `make ci` every test that waits on a shared build (the `msl_pke`
+testbench, the dispatcher bench and the engine bench) and every mutant row
+runs in a sub-make of its own group, because make would otherwise start such
+a goal only after it had started every other goal. The sign, NIST-curve,
+X25519 and RSA benches at the engine ports are one Verilator build
+(`msl_engine_tb`), and `+bench=` picks the one that runs. A mutant row's
+bench is stopped at the first verdict that fails on the mutated copy and not
+on the tree.
+
 Targets outside `make ci`: `test-top-long`, `test-engine-rsa-4096`,
 `test-engine-rsa-long`, `test-engine-ec-sweep`, `test-engine-x25519-sweep`,
 `formal-ct`, `formal-ct-ci`, `formal-ct-leak`, `formal-ct-sim`,
