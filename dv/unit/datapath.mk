@@ -1,9 +1,11 @@
 # Unit benches of the operand RAM, the add/subtract unit and the scalar unit
 DATAPATH_BUILD := $(BUILD)/datapath
 DATAPATH_SEED ?= 1
-# Output files are not grouped, so that a mutant rebuild takes all but one object from the compiler cache
+# Output files are not grouped, so that a mutant rebuild takes all but one object from the compiler
+# cache. The runs take about a second, so the build is what counts: per-cycle code at -O1 and
+# run-once code at -O0.
 DATAPATH_VFLAGS := --binary --timing --assert -O2 -Wno-fatal -j $(JOBS) --output-groups 0 --x-assign unique \
-                   --x-initial unique -CFLAGS "-O2" -Irtl/pkg
+                   --x-initial unique -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -Irtl/pkg
 DATAPATH_RTL := -f rtl/common.f -f rtl/lib/lib_chk.f -f rtl/engine/datapath.f \
                 -f rtl/engine/datapath_chk.f
 
