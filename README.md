@@ -343,8 +343,9 @@ Each line is a failing test, a missed target or a feature not built yet.
   wall time at 4 jobs), the Yosys elaboration, and the dispatcher bench,
   whose build grew to several minutes because its 4,096-bit helpers land in
   one generated function and which three dispatcher mutant rows rebuild
-  (about 7 minutes each). Five engine-level benches each build a whole
-  engine.
+  (about 7 minutes each). Two builds of a whole engine remain (the shared
+  engine bench and `test-ct-pair` with two engines), besides the sequencer
+  bench and the root-of-trust build.
 - The testbench's READY figure counts from the previous reset release, so it
   overstates the time by about 9 cycles.
 - `make elab` reads each top with the engine's plain-port leaf modules as
