@@ -337,15 +337,23 @@ Each line is a failing test, a missed target or a feature not built yet.
   accumulator RAM read data, 23 is undecided and 7 has not been run. Row 21
   cannot hold at the sequencer's ports because the tag order is visible there;
   it and row 22 are waived by argument.
-- `make ci` takes 40 minutes and 178 CPU-minutes on 8 cores, over the aim
-  of 30 minutes. On 2 cores it is estimated, not measured, at 90 to 100
-  minutes. The largest items are the `msl_pke` build (about 16 minutes of
-  wall time at 4 jobs), the Yosys elaboration, and the dispatcher bench,
-  whose build grew to several minutes because its 4,096-bit helpers land in
-  one generated function and which three dispatcher mutant rows rebuild
-  (about 7 minutes each). Two builds of a whole engine remain (the shared
-  engine bench and `test-ct-pair` with two engines), besides the sequencer
-  bench and the root-of-trust build.
+- `make ci` took 40 minutes and 178 CPU-minutes on 8 cores in the last
+  measured run, over the aim of 30 minutes, and 16 of those minutes were
+  test-top waiting on make's goal order after the `msl_pke` build had ended.
+  The run has not been measured since the groups, the shared engine build,
+  the early mutant stop and the lighter bench builds went in. The 2-core
+  time is not measured: a clean-clone `.ci/run` on two cores of the shared
+  8-core machine, at a load of 27 to 34, was stopped after 48 minutes with
+  only `elab-dpu` finished (2,367 s wall, 1,031 CPU-s). The largest items
+  are the `msl_pke` build (about 16 minutes of wall time at 4 jobs and 36
+  CPU-minutes), its top-level runs (22 CPU-minutes), the Yosys elaboration
+  (about 10 of its 15 CPU-minutes are `check` on the five copies of
+  `msl_scalar`), and the dispatcher bench, whose build grew to several
+  minutes because its 4,096-bit helpers land in one generated function and
+  which two dispatcher mutant rows rebuild almost whole (about 7 minutes
+  each). Two builds of a
+  whole engine remain (the shared engine bench and `test-ct-pair` with two
+  engines), besides the sequencer bench and the root-of-trust build.
 - The testbench's READY figure counts from the previous reset release, so it
   overstates the time by about 9 cycles.
 - `make elab` reads each top with the engine's plain-port leaf modules as
