@@ -1,4 +1,4 @@
-// Command, digit token and product beat checks for msl_addsub
+// Command, digit token, product beat and residue checks for msl_addsub
 module msl_addsub_chk
   import msl_pkg::*;
 #(
@@ -20,7 +20,13 @@ module msl_addsub_chk
     input logic    [3:0] fwd_beat,
     input logic          fwd_last,
     input logic          clear_now,
-    input logic          launch
+    input logic          launch,
+
+    // secret state is zero
+    input logic operands_zero,
+    input logic digit_zero,
+    input logic sums_zero,
+    input logic results_zero
 );
 
   // COMMANDS
@@ -70,6 +76,50 @@ module msl_addsub_chk
   assert property (@(posedge clk) disable iff (!rst_n || abort)
       fwd_take |-> fwd_beat == beat_expected);
 
+  // RESIDUE
+  // The clear at the end of every job and an abort (FLR, tamper or a failed
+  // job) both leave no operand, digit, sum or result.
+  logic wipe;
+
+  assign wipe = clear_now || abort;
+
+  wipe_leaves_no_operand :
+  assert property (@(posedge clk) disable iff (!rst_n) wipe |=> operands_zero);
+
+  wipe_leaves_no_digit :
+  assert property (@(posedge clk) disable iff (!rst_n) wipe |=> digit_zero);
+
+  wipe_leaves_no_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) wipe |=> sums_zero);
+
+  wipe_leaves_no_result :
+  assert property (@(posedge clk) disable iff (!rst_n) wipe |=> results_zero);
+
 endmodule
 
-bind msl_addsub msl_addsub_chk #(.RESULT_SLOTS(RESULT_SLOTS)) u_msl_addsub_chk (.*);
+bind msl_addsub msl_addsub_chk #(
+    .RESULT_SLOTS(RESULT_SLOTS)
+) u_msl_addsub_chk (
+    .operands_zero(!(|{m1_beat, m2_beat, bypass_data, a_hold, scan_hold})),
+    .digit_zero(dig_q == '0 && !dig_bit_q && m1_item == '0 && m2_item == '0 && s1_item == '0),
+    .sums_zero(!(|{
+      u_arith.p_sum0,
+      u_arith.p_sum1,
+      u_arith.q_sum0,
+      u_arith.q_sum1,
+      u_arith.p_cout0,
+      u_arith.p_cout1,
+      u_arith.q_cout0,
+      u_arith.q_cout1,
+      u_arith.p_carry_q,
+      u_arith.q_carry_q,
+      u_arith.n_top_q,
+      u_arith.csa_top_q,
+      u_arith.nonzero_q,
+      u_arith.s1_csa_out,
+      u_arith.s1_nonzero,
+      u_arith.s1_neg_sel
+    })),
+    .results_zero(!(|{u_slots.slot_p, u_slots.slot_q, u_slots.slot_take})),
+    .*
+);

@@ -1,4 +1,4 @@
-// Blinding overflow and digit token checks for msl_scalar
+// Blinding overflow, digit token and residue checks for msl_scalar
 module msl_scalar_chk
   import msl_pkg::*;
 #(
@@ -6,6 +6,8 @@ module msl_scalar_chk
     parameter int unsigned IDX_BITS   = 6,
     parameter int unsigned DIGIT_BITS = 16,
     parameter int unsigned MAX_WORDS  = 32,
+    parameter int unsigned REG_WORDS  = 33,
+    parameter int unsigned PARTS      = 4,
     parameter int unsigned NIB_BITS   = 4,
     parameter int unsigned PAIR_BITS  = 5
 ) (
@@ -26,7 +28,27 @@ module msl_scalar_chk
     input logic                     accept,
     input logic                     word_store,
     input logic    [ WORD_BITS-1:0] word_addend,
-    input logic    [ WORD_BITS-1:0] word_result
+    input logic    [ WORD_BITS-1:0] word_result,
+
+    // secret state
+    input logic                                                            clear_all,
+    input logic   [             NUM_CTX-1:0][REG_WORDS-1:0][WORD_BITS-1:0] sreg,
+    input logic   [           MAX_WORDS-1:0][WORD_BITS-1:0]                mbuf,
+    input logic   [           WORD_BITS-1:0]                               rword,
+    input logic   [           WORD_BITS-1:0]                               m_prev,
+    input logic   [           WORD_BITS-1:0]                               s0_shifted,
+    input logic   [          DIGIT_BITS-1:0]                               s0_rdigit,
+    input logic   [        2*DIGIT_BITS-1:0]                               s1_part    [PARTS],
+    input logic   [WORD_BITS+DIGIT_BITS-1:0]                               s2_prod,
+    input logic   [             WORD_BITS:0]                               s3_sum,
+    input logic   [                     1:0]                               carry_low,
+    input logic   [          DIGIT_BITS-1:0]                               carry_high,
+    input logic   [           WORD_BITS-1:0]                               word_acc,
+    input logic   [           WORD_BITS-1:0]                               word_bits,
+    input logic   [           WORD_BITS-1:0]                               d1_word,
+    input logic                                                            d1_below,
+    input digit_t                                                          digit_value,
+    input logic                                                            digit_bit
 );
 
   // k + r m fits one word above k, so the top word of every pass carries nothing out
@@ -59,6 +81,39 @@ module msl_scalar_chk
   no_accept_while_digit_pending :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> !d1_valid);
 
+  // RESIDUE
+  // An abort (FLR, tamper or a failed job) and the clear at the end of every
+  // job both leave nothing of the scalar, the blinding word or the modulus.
+  logic parts_left;
+
+  always_comb begin
+    parts_left = 1'b0;
+    for (int unsigned j = 0; j < PARTS; j++) parts_left |= (s1_part[j] != '0);
+  end
+
+  clear_leaves_no_scalar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear_all |=> !(|sreg) && !(|mbuf) && rword == '0);
+
+  clear_leaves_no_product :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear_all |=> m_prev == '0 && s0_shifted == '0 && s0_rdigit == '0 && !parts_left &&
+      s2_prod == '0 && s3_sum == '0 && s3_high == '0 && carry_low == '0 && carry_high == '0);
+
+  clear_leaves_no_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear_all |=> word_acc == '0 && word_addend == '0 && word_bits == '0);
+
+  clear_leaves_no_digit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear_all |=> d1_word == '0 && !d1_below && digit_value == '0 && !digit_bit && !tok_valid &&
+      !d1_valid);
+
+  // A taken token is wiped, so no digit waits at the port between commands
+  taken_token_wiped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tok_take |=> !tok_valid && digit_value == '0 && !digit_bit);
+
 endmodule
 
 bind msl_scalar msl_scalar_chk #(
@@ -66,6 +121,12 @@ bind msl_scalar msl_scalar_chk #(
     .IDX_BITS  (IDX_BITS),
     .DIGIT_BITS(DIGIT_BITS),
     .MAX_WORDS (MAX_WORDS),
+    .REG_WORDS (REG_WORDS),
+    .PARTS     (PARTS),
     .NIB_BITS  (NIB_BITS),
     .PAIR_BITS (PAIR_BITS)
-) u_msl_scalar_chk (.*);
+) u_msl_scalar_chk (
+    .digit_value(digit.digit),
+    .digit_bit  (digit.bit_value),
+    .*
+);

@@ -327,6 +327,7 @@ module msl_addsub
 
   // FRONT END STATE
   logic clear_now;
+  logic wipe;  // clear or abort
   logic pipe_empty;
   logic slice_end;
   logic coord_neg_step;
@@ -428,7 +429,7 @@ module msl_addsub
     if (!rst_n) begin
       dig_q     <= '0;
       dig_bit_q <= 1'b0;
-    end else if (clear_now) begin
+    end else if (wipe) begin
       dig_q     <= '0;
       dig_bit_q <= 1'b0;
     end else if (dig_take) begin
@@ -509,7 +510,7 @@ module msl_addsub
   // The step is registered every cycle and m1_valid says whether it went
   // out, which keeps the grant out of the enables of these registers.
   always_ff @(posedge clk) begin
-    if (!rst_n || clear_now) begin
+    if (!rst_n || wipe) begin
       m1_item  <= '0;
       m1_beat  <= '0;
       m2_item  <= '0;
@@ -540,7 +541,7 @@ module msl_addsub
   slice_t bypass_data;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear_now) begin
+    if (!rst_n || wipe) begin
       bypass_mask <= '0;
       bypass_data <= '0;
     end else begin
@@ -609,7 +610,7 @@ module msl_addsub
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear_now) begin
+    if (!rst_n || wipe) begin
       a_hold    <= '0;
       scan_hold <= '0;
     end else if (m2_valid) begin
@@ -632,7 +633,7 @@ module msl_addsub
       .clk         (clk),
       .rst_n       (rst_n),
       .flush       (abort),
-      .clear       (clear_now),
+      .clear       (wipe),
       .in_valid    (launch),
       .in_mode     (m2_item.mode),
       .in_first    (m2_item.first),
@@ -653,7 +654,7 @@ module msl_addsub
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear_now) begin
+    if (!rst_n || wipe) begin
       s1_item <= '0;
     end else if (launch) begin
       s1_item <= m2_item;
@@ -690,7 +691,7 @@ module msl_addsub
       .clk        (clk),
       .rst_n      (rst_n),
       .flush      (abort),
-      .clear      (clear_now),
+      .clear      (wipe),
       .reserve    (slot_reserve),
       .free       (slot_free),
       .empty      (slots_empty),
@@ -720,8 +721,11 @@ module msl_addsub
   );
 
   // CLEAR
+  // An abort wipes the operands, sums and results as a clear does, because an
+  // FLR or tamper must not leave them until the sequencer's scrub.
   assign pipe_empty = !m1_valid && !m2_valid && !out_valid && slots_empty;
   assign clear_now = fe_clear && pipe_empty;
+  assign wipe = clear_now || abort;
 
   // WRITE-BACK EVENTS
   assign cmd.wb_valid = slot_wb_valid || (clear_now && !abort);

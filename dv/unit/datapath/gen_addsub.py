@@ -68,6 +68,9 @@ class Writer:
     def measure(self, name, count):
         self.lines.append(f"MEASURE {name} {count}")
 
+    def residue(self):
+        self.lines.append("RESIDUE")
+
     def end(self):
         self.lines.append("END")
 
@@ -543,6 +546,63 @@ def main():
         out.wait()
         out.expect(200 + 16 * 31, s + 1, add_rule(a, b, n) if op == "ADD" else a)
         out.end()
+
+    # RESIDUE AFTER EVERY WAY A JOB ENDS
+    # A job ends with a clear, and an FLR or a tamper reaches the unit as an
+    # abort. Each case leaves secret operands, a digit and pending results in
+    # the unit at the moment of the event.
+    s = value_words(2048 if w == 64 else 1024)
+    n = modulus(s * w)
+    small = value_words(256)
+    n_small = modulus(small * w)
+    a = rng.randrange(0, 2 * n)
+    b = rng.randrange(0, 2 * n)
+    table = [[rng.randrange(0, 2 * n_small) for _ in range(3)] for _ in range(2)]
+    one = rng.randrange(1, 2 * n_small)
+
+    def residue_setup(name):
+        out.case(name)
+        out.mod(0, s, n)
+        out.mod(1, small, n_small)
+        out.mem(0, s + 1, a)
+        out.mem(140, s + 1, b)
+        for e, point in enumerate(table):
+            for c, coord in enumerate(point):
+                out.mem(300 + (e * 3 + c) * (small + 1), small + 1, coord)
+        out.mem(360, small + 1, one)
+
+    residue_setup("residue_done")
+    out.digit(0, 0, 1)
+    out.cmd("SEL", 420, 0, 140, 0, s)
+    out.digit(1, 2, 0)
+    out.cmd("SCAN", 600, 300, 360, 1, small, (1 << 6) | (2 << 4) | 1)
+    out.cmd("SUB", 700, 0, 140, 0, s)
+    out.cmd("CLEAR", 0, 0, 0, 0, s)
+    out.wait()
+    out.residue()
+    out.expect(420, s + 1, b)
+    out.expect(700, s + 1, sub_rule(a, b, n))
+    out.end()
+
+    residue_setup("residue_abort_add")
+    out.cmd("ADD", 420, 0, 140, 0, s)
+    out.abort(4)
+    out.residue()
+    out.end()
+
+    residue_setup("residue_flr_scan")
+    out.digit(1, 1, 0)
+    out.cmd("SCAN", 600, 300, 360, 1, small, (1 << 6) | (2 << 4) | 1)
+    out.abort(2)
+    out.residue()
+    out.end()
+
+    residue_setup("residue_tamper_sel")
+    out.digit(0, 0, 1)
+    out.cmd("SEL", 420, 0, 140, 0, s)
+    out.abort(6)
+    out.residue()
+    out.end()
 
     Path(args.out).write_text("\n".join(out.lines) + "\nDONE\n")
 

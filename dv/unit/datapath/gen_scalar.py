@@ -175,6 +175,58 @@ def main():
     lines.append("WAIT")
     lines.append("END")
 
+    # RESIDUE AFTER EVERY WAY A JOB ENDS
+    # A job ends with a clear, and an FLR or a tamper reaches the unit as an
+    # abort: here with a digit held at the port, and in the middle of the
+    # word loop of an RSA key load.
+    def blind_only(name, words, reg):
+        k = rng.getrandbits(word * words) | 1
+        m = rng.getrandbits(word * words) | (1 << (word * words - 1))
+        r = rng.getrandbits(word) | 1
+        lines.append(f"CASE {name}")
+        lines.append(f"MEM 0 {words} {k:x}")
+        lines.append(f"MEM 300 1 {r:x}")
+        lines.append(f"MEM 500 {words} {m:x}")
+        out.cmd(SC_BLIND, 0, 300, 500, reg, words)
+        lines.append("WAIT")
+        return k + r * m
+
+    blinded = blind_only("residue_done", 8, 0)
+    for i, d in enumerate(booth_digits(blinded, word * 9 // 4 + 1)[:4]):
+        out.cmd(SC_DIGIT, reg=0, imm=i)
+        out.token(int(d < 0), abs(d), 0)
+    lines.append("WAIT")
+    out.cmd(SC_CLEAR)
+    lines.append("WAIT")
+    lines.append("RESIDUE")
+    lines.append("END")
+
+    blind_only("residue_abort_blind", 1, 1)
+    big = min(2048 // word, 127)
+    out.cmd(SC_BLIND, 0, 300, 500, 0, big)
+    lines.append("ABORT 30")
+    lines.append("RESIDUE")
+    lines.append("END")
+
+    blind_only("residue_flr_digit_held", 8, 1)
+    lines.append("HOLD 1")
+    out.cmd(SC_DIGIT, reg=1, imm=5)
+    lines.append("SETTLE 4")
+    lines.append("ABORT 0")
+    lines.append("HOLD 0")
+    lines.append("RESIDUE")
+    lines.append("END")
+
+    lines.append("CASE residue_tamper_word_loop")
+    lines.append(f"MEM 40 1 {rng.getrandbits(word) | 1:x}")
+    old_word = rng.getrandbits(word)
+    lines.append(f"MEM 41 1 {old_word:x}")
+    out.cmd(SC_NINV, 40, 0, 41)
+    lines.append(f"ABORT {word // 2}")
+    lines.append("RESIDUE")
+    lines.append(f"READ 41 {old_word:x}")
+    lines.append("END")
+
     Path(args.out).write_text("\n".join(lines) + "\nDONE\n")
 
 

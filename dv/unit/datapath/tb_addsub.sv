@@ -393,6 +393,32 @@ module tb_addsub;
     end
   endtask
 
+  // RESIDUE
+  // Nothing of the job stays in the unit after a clear or an abort. The first
+  // step register is left out, because it follows the idle command view every
+  // cycle, from public fields and the wiped digit.
+  task automatic check_residue();
+    @(negedge clk);
+    if (|{u_dut.m1_beat, u_dut.m2_beat, u_dut.bypass_data, u_dut.a_hold, u_dut.scan_hold})
+      fail("operand registers hold data");
+    if (u_dut.dig_q != '0 || u_dut.dig_bit_q || u_dut.m2_item != '0 || u_dut.s1_item != '0)
+      fail("digit or step registers hold data");
+    if (|{
+          u_dut.u_arith.p_sum0,
+          u_dut.u_arith.p_sum1,
+          u_dut.u_arith.q_sum0,
+          u_dut.u_arith.q_sum1,
+          u_dut.u_arith.p_carry_q,
+          u_dut.u_arith.q_carry_q,
+          u_dut.u_arith.nonzero_q,
+          u_dut.u_arith.s1_nonzero,
+          u_dut.u_arith.s1_neg_sel
+        })
+      fail("sum registers hold data");
+    if (|{u_dut.u_slots.slot_p, u_dut.u_slots.slot_q, u_dut.u_slots.slot_take})
+      fail("result slots hold data");
+  endtask
+
   task automatic run_case();
     string keyword;
     int unsigned sel;
@@ -530,6 +556,9 @@ module tb_addsub;
           @(negedge clk);
           abort = 1'b0;
           foreach (tags_used[i]) tag_aborted[tags_used[i]] = 1'b1;
+        end
+        "RESIDUE": begin
+          check_residue();
         end
         "END": begin
           check_events();

@@ -101,10 +101,11 @@ module tb_scalar;
   longint unsigned accept_cycle;
   longint unsigned wb_cycle;
   logic consumer_ready;
+  bit consumer_held;  // a token stays at the port
 
   assign digit.ready = consumer_ready;
 
-  always @(negedge clk) consumer_ready <= ($urandom_range(0, 3) != 0);
+  always @(negedge clk) consumer_ready <= !consumer_held && ($urandom_range(0, 3) != 0);
 
   always @(posedge clk) begin
     if (rst_n && !abort) begin
@@ -199,6 +200,27 @@ module tb_scalar;
         return;
       end
     end
+  endtask
+
+  // RESIDUE
+  // Nothing of the scalar, the blinding word, the modulus or a digit stays in
+  // the unit after a clear or an abort.
+  task automatic check_residue();
+    logic parts_left;
+    @(negedge clk);
+    parts_left = 1'b0;
+    foreach (u_dut.s1_part[j]) parts_left |= (u_dut.s1_part[j] != '0);
+    if (u_dut.sreg != '0 || u_dut.mbuf != '0 || u_dut.rword != '0)
+      fail("scalar registers hold data");
+    if (u_dut.m_prev != '0 || u_dut.s0_shifted != '0 || u_dut.s0_rdigit != '0 || parts_left ||
+        u_dut.s2_prod != '0 || u_dut.s3_sum != '0 || u_dut.s3_high != '0 ||
+        u_dut.carry_low != '0 || u_dut.carry_high != '0)
+      fail("multiply pipeline holds data");
+    if (u_dut.word_acc != '0 || u_dut.word_addend != '0 || u_dut.word_bits != '0)
+      fail("word operation registers hold data");
+    if (u_dut.d1_word != '0 || u_dut.d1_below || digit.valid || digit.digit != '0 ||
+        digit.bit_value)
+      fail("a digit is left");
   endtask
 
   initial begin
@@ -304,6 +326,17 @@ module tb_scalar;
           "MEASURE": begin
             code = $fscanf(fd, "%s", measure_name);
             measure = 1;
+          end
+          "HOLD": begin
+            code = $fscanf(fd, "%d", f[0]);
+            consumer_held = (f[0] != 0);
+          end
+          "SETTLE": begin
+            code = $fscanf(fd, "%d", f[0]);
+            repeat (f[0]) @(posedge clk);
+          end
+          "RESIDUE": begin
+            check_residue();
           end
           "ABORT": begin
             code = $fscanf(fd, "%d", f[0]);

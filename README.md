@@ -118,10 +118,12 @@ OpenSSL; P-384, P-521, RSA-3072 and RSA-4096 jobs run there in
   rows are RAM (`msl_ram_1r1w`, tiled from `fakeregfile_128x64` on ASAP7)
   behind a registered slot pick, with valid bits per row, a same-edge bypass
   and a scrub after every clear. The 512-bit add/subtract unit forwards its
-  own results into dependent commands. The scalar unit blinds ECC scalars,
-  X25519 scalars and CRT exponents, recodes them into Booth digits, nibbles,
-  2-bit digits or single bits, and computes the 64-bit n' and low products
-  of the RSA key load. The operand RAM has two contexts, and the microcoded
+  own results into dependent commands. The add/subtract and scalar units
+  wipe every register that holds operands, digits, sums or results on the
+  clear at the end of a job and on an abort, and their checkers assert it.
+  The scalar unit blinds ECC scalars, X25519 scalars and CRT exponents,
+  recodes them into Booth digits, nibbles, 2-bit digits or single bits, and
+  computes the 64-bit n' and low products of the RSA key load. The operand RAM has two contexts, and the microcoded
   sequencer its scoreboard and status instructions (invalid input, rejected
   signature, branch on a public compare).
 - Programs, each with one fixed length per opcode and size: ECDSA sign,
@@ -151,7 +153,7 @@ OpenSSL; P-384, P-521, RSA-3072 and RSA-4096 jobs run there in
 | `test-engine-rsa`, `test-engine-rsa-4096` and `test-engine-rsa-long` (outside CI) | RSA key load, public and CRT sign at the engine ports against OpenSSL `BN_mod_exp`: one key per size and the edge values with refused keys at every size, one RSA-4096 sign, and 64 keys per size |
 | `test-seq`, `test-ucode-model`, `test-ucode-model-nist`, `test-ucode-model-rsa`, `test-ucode-model-x25519` | sequencer hazards, aborts and the fault check on the real units; every program's microcode on Python integers |
 | `test-mmul`, `test-mmul-w16` | the multiplier against OpenSSL BN at 256 to 4,096 bits, and at 16-bit words with two lanes: chains, bypass, aborts in every slot state, storage cleared after done and abort |
-| `test-addsub`, `test-addsub-w16`, `test-scalar`, `test-scalar-w16`, `test-opram` | the datapath units against Python integers |
+| `test-addsub`, `test-addsub-w16`, `test-scalar`, `test-scalar-w16`, `test-opram` | the datapath units against Python integers, and no residue of a job in the add/subtract and scalar units after the clear at its end and after an abort placed where an FLR or a tamper meets it |
 | `test-regs`, `test-qm`, `test-dma`, `test-entropy`, `test-dispatch`, `test-dispatch-one-engine`, `test-keystore` | the host units with models of their neighbours |
 | `test-ossl-dpi` | the OpenSSL DPI-C library against known answers |
 
@@ -163,8 +165,11 @@ cycle watchdog.
 `make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the
 tree and runs the row's unit bench. The rows are deliberate test bugs, 30
 one-line faults drawn with `shuf`, half in control logic. In the last CI run
-25 of the 30 rows were killed and 5 survived (rows 7, 21, 22, 23 and 31). The survivors are listed in `dv/known_failures.txt` with their
-reasons and count as known failures.
+25 of the 30 rows were killed and 5 survived (rows 7, 21, 22, 23 and 31).
+Row 23 has since been killed by the add/subtract unit's residue assertion
+(`python3 scripts/mutants.py run --ids 23`, test `test-addsub`). The other
+survivors are listed in `dv/known_failures.txt` with their reasons and count
+as known failures.
 
 ## Measured figures
 
@@ -321,11 +326,11 @@ Each line is a failing test, a missed target or a feature not built yet.
   trips `result_below_twice_modulus` in `msl_mmul_chk` in simulation; 16-word
   slots pass. Whether the checker or the multiplier is at fault is not
   known.
-- Mutant survivors: rows 7, 21, 22, 23 and 31 (`dv/known_failures.txt`). Row
+- Mutant survivors: rows 7, 21, 22 and 31 (`dv/known_failures.txt`). Row
   32 replaced row 5, whose line the staging rewrite removed. `make
   mutants-equiv` (outside CI) sets up a lock-step proof for each row, but
   none is proved: 31 fails induction, 22 fails its base case on the
-  accumulator RAM read data, 23 is undecided and 7 has not been run. Row 21
+  accumulator RAM read data and 7 has not been run. Row 21
   cannot hold at the sequencer's ports because the tag order is visible there;
   it and row 22 are waived by argument.
 - `make ci` takes 40 minutes and 178 CPU-minutes on 8 cores, over the aim
