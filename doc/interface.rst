@@ -1060,7 +1060,10 @@ f are zeroized. The queue blocks of f's queues return to their reset values,
 and the binding stays. ``flr_done[f]`` pulses when all of this is done and
 every write burst of f has received its write response, within 2,000 cycles.
 While f is being reset, accesses to its page read zero and writes are ignored.
-Reset requests are served one at a time in function order.
+Reset requests are served one at a time in function order. A function whose
+reset waits for its turn is not fetched and writes no completion, and its
+reset then drops those jobs as above. Its ``flr_done`` counts the resets
+served before it.
 
 An FLR of the PF (``flr_req[0]``) resets all 64 functions, all PF registers
 and all slots, and pulses ``flr_done[0]`` only.

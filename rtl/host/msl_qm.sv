@@ -203,6 +203,7 @@ module msl_qm
       .drop_func           (fnrst.func),
       .drop_all            (fnrst.all),
       .reset_active        (fnrst.valid),
+      .func_running        (qcfg.func_enable),
       .tamper_rise         (tamper_rise),
       .entry_queue         (entry_queue),
       .entry_func          (entry_func),

@@ -45,10 +45,11 @@ module msl_qm_table
     input  job_t write_dead_entry,
 
     // FUNCTION RESET
-    input logic  drop_valid,
+    input logic drop_valid,
     input func_t drop_func,
-    input logic  drop_all,
-    input logic  reset_active, // dead entries wait for its end
+    input logic drop_all,
+    input logic reset_active,  // dead entries wait for its end
+    input logic [NUM_FUNCS-1:0] func_running,  // enabled, no reset waiting or running
 
     // TAMPER
     input logic tamper_rise,
@@ -82,6 +83,7 @@ module msl_qm_table
   logic         [NUM_JOBS-1:0] live;
   job_t                        ready_pointer;
   logic         [NUM_JOBS-1:0] run_tamper;
+  logic         [NUM_JOBS-1:0] held;
 
   function automatic job_t lowest_job(input logic [NUM_JOBS-1:0] vector);
     job_t index;
@@ -93,10 +95,20 @@ module msl_qm_table
   endfunction
 
   // FREE AND READY ENTRIES
+  // Resets are served one function at a time. A function waiting for its
+  // turn writes no completion, because its reset will drop the job.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      for (int e = 0; e < NUM_JOBS; e++) held[e] <= !func_running[entry_func[e]];
+    end
+  end
+
   always_comb begin
     for (int e = 0; e < NUM_JOBS; e++) begin
       free_vec[e]  = (state[e] == ST_FREE);
-      ready_vec[e] = (state[e] == ST_DONE) && oldest[e];
+      ready_vec[e] = (state[e] == ST_DONE) && oldest[e] && !held[e];
       live[e]      = (state[e] != ST_FREE) && (state[e] != ST_DEAD) && !entry_dropped[e];
     end
   end

@@ -328,6 +328,49 @@ task automatic test_flr_cpl_in_flight();
   verdict("qm_flr_cpl_in_flight");
 endtask
 
+// TWO RESETS AT ONCE
+// Function 2's reset waits while function 1's is served, and its fetch is
+// already off. Its jobs that end in that time write no completion, and its
+// own reset drops them. Function 3 completes beside both.
+task automatic test_cpl_held_behind_reset();
+  reset_dut();
+  hold_ends = 1'b1;
+  setup_queue(1, 1, 4, 1, 4);
+  setup_queue(2, 2, 4, 1, 4);
+  setup_queue(3, 3, 4, 1, 4);
+  submit(1, 2);
+  submit(2, 2);
+  submit(3, 2);
+  while (running.size() != 6) @(negedge clk);
+  qcfg.func_enable[1] = 1'b0;
+  qcfg.func_enable[2] = 1'b0;
+  fork
+    function_reset(1, 1'b0, 1'b1, 400);
+    begin
+      wait_cycles(20);
+      hold_ends = 1'b0;
+      release_ends();
+    end
+  join
+  check(written[3] == 2, $sformatf("%0d of 2 completions of function 3", written[3]));
+  check(written[2] == 0, $sformatf(
+        "%0d completions of function 2 written while its reset waited", written[2]));
+  function_reset(2, 1'b0, 1'b1, 20);
+  check(written[2] == 0, "completion of function 2 after its reset");
+  qcfg.func_enable[1] = 1'b1;
+  qcfg.func_enable[2] = 1'b1;
+  for (int q = 1; q <= 2; q++) begin
+    written[q] = 0;
+    ring_reset_queue(q);
+    qcfg.enable[q] = 1'b1;
+    submit(q, 3);
+  end
+  drain("queues after both resets");
+  check(written[1] == 3 && written[2] == 3, $sformatf(
+        "%0d and %0d of 3 completions after both resets", written[1], written[2]));
+  verdict("qm_cpl_held_behind_reset");
+endtask
+
 // TAMPER WITH A DESCRIPTOR READ OUTSTANDING
 // Both jobs of the queue are in flight from the fetch decision, so both end
 // TAMPER with their descriptor tags and neither reaches the dispatcher.
@@ -567,4 +610,5 @@ task automatic run_tests();
   test_tamper_running();
   test_func_disable();
   test_backpressure();
+  test_cpl_held_behind_reset();
 endtask
