@@ -433,13 +433,10 @@ the curve order as in FIPS 186-5, section 6.4. The block uses it as an integer
 and reduces it modulo n.
 
 Implemented programs: a pair is supported when the engine's program table
-(``UCODE_PROGRAMS`` in ``msl_ucode_pkg``) holds its program, and the
-dispatcher stages every opcode and size above except KEY_LOAD at the RSA
-sizes. Any other pair ends ``NOT_SUPPORTED`` at decode without using an
-engine. The table holds every EC opcode at P-256, P-384 and P-521, KEY_LOAD
-of EC and X25519 keys, X25519, and RSA_PUBLIC, RSA_CRT_SIGN and KEY_LOAD at
-all three RSA sizes. Because RSA keys cannot be loaded yet, RSA_CRT_SIGN has
-no key to use and ends KEY_ACCESS.
+(``UCODE_PROGRAMS`` in ``msl_ucode_pkg``) holds its program. Any other pair
+ends ``NOT_SUPPORTED`` at decode without using an engine. The table holds
+every EC opcode at P-256, P-384 and P-521, KEY_LOAD of EC and X25519 keys,
+X25519, and RSA_PUBLIC, RSA_CRT_SIGN and KEY_LOAD at all three RSA sizes.
 
 ECDSA sign
 ~~~~~~~~~~
@@ -664,8 +661,7 @@ these hold:
 A refused key ends INVALID_INPUT and the slot stays empty. The program takes
 its full length whether the key is taken or refused. No other value is
 checked, so a wrong d_p, d_q or e loads and shows only as a FAULT of the sign's
-verify-after-sign check. The dispatcher does not stage KEY_LOAD at the RSA
-sizes yet, so these pairs end NOT_SUPPORTED.
+verify-after-sign check.
 
 The slot holds the key as 64-bit words, least significant word first, with
 h = L/16 words for a value modulo p or q and s = L/8 for one modulo N:
@@ -726,6 +722,44 @@ q_inv, d_p and d_q, and the program writes the other fields of the key (n' of
 p, q and N, and the three R^2 values). When the program ends OK, every field of
 the slot is at its address below, and the slot is copied from there. Every
 word the program writes outside the map lies between addresses 344 and 863.
+
+The slot is written row by row in slot order, 8 words a row and the whole
+last row included, so the copy takes the same rows and cycles for every key
+of a size. The last row is made of words 144, 148, 149 and 150 and four zero
+words. The reservation of the slot is committed with the last word, and the
+job's completion follows the commit and the zeroization of the context. When
+the program ends with any other status, or the job is stopped by tamper or a
+function reset before the commit, the reservation is cancelled instead: the
+slot stays empty and can be loaded again. The outcomes are:
+
+.. list-table:: RSA KEY_LOAD outcomes
+   :header-rows: 1
+
+   * - Event
+     - Slot
+     - Completion
+   * - Program ends OK, slot written
+     - VALID
+     - SUCCESS
+   * - Program ends INVALID_INPUT or FAULT
+     - Empty
+     - INVALID_INPUT or FAULT
+   * - Bus error while staging
+     - Empty
+     - DMA_ERROR
+   * - FLR or falling ``func_enable`` of the PF before the commit
+     - Empty
+     - None, the job is dropped
+   * - Tamper before the commit
+     - Empty
+     - TAMPER
+   * - FLR of a function in the owner mask before the commit
+     - Empty
+     - KEY_REVOKED
+
+Only the direct writes of an EC or X25519 KEY_LOAD share the key store's
+load port with this copy. The port changes hands only between two loads, so
+a direct load that meets a copy waits for it.
 
 .. list-table:: RSA staging addresses (64-bit words)
    :header-rows: 1
@@ -1029,8 +1063,9 @@ Writes of unaligned fields use ``WSTRB``. At most 16 read and 8 write bursts
 are outstanding.
 
 ID 0 is used by descriptor fetches and completion writes. Staging reads and
-result writes of context c of engine e use ID ``1 + 2*e + c``, and the key
-material of a KEY_LOAD is read with ID 9, whatever ``NUM_ENGINES`` is. All read bursts
+result writes of context c of engine e use ID ``1 + 2*e + c``. The key
+material of an EC or X25519 KEY_LOAD is read with ID 9, whatever
+``NUM_ENGINES`` is, and that of an RSA KEY_LOAD with the ID of its context. All read bursts
 of one job's staging use one ID, so their data returns in order. The AXI
 request sequence of a job (addresses, lengths, IDs, strobes and order) depends
 only on its descriptor, never on key or operand values.

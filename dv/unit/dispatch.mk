@@ -1,7 +1,9 @@
 # Dispatcher and key store benches, and the top-level smoke test
 DISPATCH_BUILD := $(BUILD)/dispatch
+# Loops of more than 2,000 statements stay loops: unrolled, the case loops
+# of the bench multiply its code many times over.
 DISPATCH_VFLAGS := --binary --timing --assert -O2 -Wno-fatal -j $(JOBS) --output-groups 0 --x-assign unique \
-                   --x-initial unique --output-split 4000 \
+                   --x-initial unique --output-split 4000 --unroll-stmts 2000 \
                    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 DISPATCH_TB := $(DISPATCH_BUILD)/obj_tb/Vtb_dispatch
 DISPATCH_SOURCES := $(wildcard rtl/pkg/*.sv rtl/if/*.sv rtl/lib/*.sv rtl/host/msl_dispatch*.sv \

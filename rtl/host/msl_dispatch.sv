@@ -71,6 +71,7 @@ module msl_dispatch
   logic [NUM_CONTEXTS-1:0] ctx_unload_grant;
   logic [NUM_CONTEXTS-1:0] ctx_unload_fin;
   logic [NUM_CONTEXTS-1:0] ctx_wr_issue;
+  logic [NUM_CONTEXTS-1:0] ctx_close;
 
   // DECODE TO QUEUE
   logic dec_push_valid;
@@ -83,6 +84,7 @@ module msl_dispatch
   logic head_valid;
   djob_t head_job;
   logic head_key_load;
+  logic head_direct_load;
   logic head_dropped;
   logic head_tamper;
   logic head_pop;
@@ -108,12 +110,31 @@ module msl_dispatch
   logic unl_grant_valid;
   ctx_index_t unl_grant_ctx;
   logic unl_fin_valid;
+  logic unl_fin_revoked;
   logic unl_issue_valid;
   ctx_index_t unl_active_ctx;
   logic unl_rd_valid;
   engine_t unl_rd_engine;
   logic unl_rd_ctx;
   ctx_addr_t unl_rd_addr;
+
+  // KEY STORE LOAD PORT, SHARED
+  logic stage_ld_busy;
+  logic stage_ld_valid;
+  logic stage_ld_ready;
+  slot_t stage_ld_slot;
+  logic [8:0] stage_ld_word;
+  logic [63:0] stage_ld_data;
+  logic stage_ld_commit;
+  logic stage_ld_cancel;
+  logic unl_ld_req;
+  logic unl_ld_own;
+  logic unl_ld_valid;
+  slot_t unl_ld_slot;
+  logic [8:0] unl_ld_word;
+  logic [63:0] unl_ld_data;
+  logic unl_ld_commit;
+  logic unl_ld_cancel;
 
   // CONTEXT CHOICE
   logic [REMAINING_BITS:0] cost_q[NUM_ENGINES];
@@ -319,12 +340,14 @@ module msl_dispatch
     else assign_guard <= {assign_guard[1:0], |ctx_assign};
   end
 
+  // An RSA KEY_LOAD runs its program in a context, other KEY_LOADs write the slot directly
+  assign head_direct_load = head_key_load && !is_rsa(head_job.size);
   assign take_dead = head_dropped || head_tamper;
-  assign take_valid = head_valid && (take_dead || head_key_load || (choice_valid_q && (assign_guard == '0)));
+  assign take_valid = head_valid && (take_dead || head_direct_load || (choice_valid_q && (assign_guard == '0)));
   assign head_pop = take_valid && take_ready;
 
   for (genvar i = 0; i < NUM_CONTEXTS; i++) begin : g_assign
-    assign ctx_assign[i] = head_pop && !take_dead && !head_key_load && (choice_ctx_q == ctx_index_t'(i));
+    assign ctx_assign[i] = head_pop && !take_dead && !head_direct_load && (choice_ctx_q == ctx_index_t'(i));
   end
 
   // STAGER
@@ -370,15 +393,16 @@ module msl_dispatch
       .row_data     (key.row_data),
       .row_last     (key.row_last),
       .cp_revoked   (key.cp_revoked),
-      .ld_valid     (key.ld_valid),
-      .ld_ready     (key.ld_ready),
-      .ld_slot      (key.ld_slot),
-      .ld_word      (key.ld_word),
-      .ld_data      (key.ld_data),
-      .ld_commit    (key.ld_commit),
-      .ld_cancel    (key.ld_cancel),
-      .ld_done      (key.ld_done),
+      .ld_valid     (stage_ld_valid),
+      .ld_ready     (stage_ld_ready),
+      .ld_slot      (stage_ld_slot),
+      .ld_word      (stage_ld_word),
+      .ld_data      (stage_ld_data),
+      .ld_commit    (stage_ld_commit),
+      .ld_cancel    (stage_ld_cancel),
+      .ld_done      (key.ld_done && !unl_ld_own),
       .ld_revoked   (key.ld_revoked),
+      .ld_busy      (stage_ld_busy),
       .ent_valid    (entropy.valid),
       .ent_ready    (entropy.ready),
       .ent_data     (entropy.data),
@@ -431,6 +455,8 @@ module msl_dispatch
         .wr_issue       (ctx_wr_issue[i]),
         .wr_rsp         (rsp_here),
         .wr_rsp_err     (unload_wr.rsp_err),
+        .close_req      (ctx_close[i]),
+        .unload_revoked (unl_fin_revoked),
         .id_busy        (stage_rd.id_busy[i+1]),
         .end_valid      (src_end_valid[i]),
         .end_ack        (src_end_ack[i]),
@@ -459,9 +485,11 @@ module msl_dispatch
       .unload_req   (ctx_unload_req),
       .ctx_job      (ctx_job),
       .ctx_halted   (ctx_halted),
+      .ctx_close    (ctx_close),
       .grant_valid  (unl_grant_valid),
       .grant_ctx    (unl_grant_ctx),
       .fin_valid    (unl_fin_valid),
+      .fin_revoked  (unl_fin_revoked),
       .issue_valid  (unl_issue_valid),
       .active_ctx   (unl_active_ctx),
       .rd_valid     (unl_rd_valid),
@@ -478,8 +506,38 @@ module msl_dispatch
       .wr_req_raw   (unload_wr.req_raw),
       .wr_data_valid(unload_wr.data_valid),
       .wr_data_ready(unload_wr.data_ready),
-      .wr_data      (unload_wr.data)
+      .wr_data      (unload_wr.data),
+      .ld_req       (unl_ld_req),
+      .ld_own       (unl_ld_own),
+      .ld_valid     (unl_ld_valid),
+      .ld_ready     (key.ld_ready && unl_ld_own),
+      .ld_slot      (unl_ld_slot),
+      .ld_word      (unl_ld_word),
+      .ld_data      (unl_ld_data),
+      .ld_commit    (unl_ld_commit),
+      .ld_cancel    (unl_ld_cancel),
+      .ld_done      (key.ld_done && unl_ld_own),
+      .ld_revoked   (key.ld_revoked)
   );
+
+  // KEY STORE LOAD PORT
+  // The key store buffers one row at a time, so the port is handed over only
+  // between loads. The unloader takes it when the stager holds no direct
+  // KEY_LOAD, and keeps it until its own load is closed. A direct KEY_LOAD
+  // taken in the same cycle waits for the port with its first word.
+  always_ff @(posedge clk) begin
+    if (!rst_n) unl_ld_own <= 1'b0;
+    else if (!unl_ld_req) unl_ld_own <= 1'b0;
+    else if (!stage_ld_busy) unl_ld_own <= 1'b1;
+  end
+
+  assign stage_ld_ready = key.ld_ready && !unl_ld_own;
+  assign key.ld_valid = unl_ld_own ? unl_ld_valid : stage_ld_valid;
+  assign key.ld_slot = unl_ld_own ? unl_ld_slot : stage_ld_slot;
+  assign key.ld_word = unl_ld_own ? unl_ld_word : stage_ld_word;
+  assign key.ld_data = unl_ld_own ? unl_ld_data : stage_ld_data;
+  assign key.ld_commit = unl_ld_own ? unl_ld_commit : stage_ld_commit;
+  assign key.ld_cancel = unl_ld_own ? unl_ld_cancel : stage_ld_cancel;
 
   // JOB ENDS
   // Ends are taken into one output register. An end whose function is being

@@ -31,6 +31,8 @@ module msl_dispatch_ctx
     input  logic wr_issue,
     input  logic wr_rsp,
     input  logic wr_rsp_err,
+    output logic close_req,
+    input  logic unload_revoked,
 
     // READS OF THE JOB STILL IN FLIGHT
     input logic id_busy,
@@ -66,7 +68,8 @@ module msl_dispatch_ctx
     C_UNLOAD_REQ,
     C_UNLOAD,
     C_WAIT_RSP,
-    C_HOLD
+    C_HOLD,
+    C_CLOSE_REQ
   } c_state_e;
 
   c_state_e       state;
@@ -80,10 +83,17 @@ module msl_dispatch_ctx
   logic           in_flight;
   logic           stop;
   logic           writes_dropped;
+  logic           slot_load;
+  c_state_e       after_run;
 
   assign drop_now = fn_active && (fn_all || (fn_func == job.func)) && end_needed;
   assign in_flight = end_needed && (state != C_END) && (state != C_FREE);
   assign stop = tamper_rise || drop_now;
+
+  // An RSA KEY_LOAD holds a slot reservation, which the unloader closes on
+  // every path: the slot is written after a good run and cancelled otherwise.
+  assign slot_load = (job.op == OP_KEY_LOAD);
+  assign after_run = slot_load ? C_CLOSE_REQ : C_ZERO;
 
   // SEQUENCE
   always_ff @(posedge clk) begin
@@ -158,7 +168,7 @@ module msl_dispatch_ctx
               state <= C_UNLOAD_REQ;
             end else begin
               status <= eng_to_status(eng_done_status);
-              state  <= C_ZERO;
+              state  <= after_run;
             end
           end
         end
@@ -169,7 +179,11 @@ module msl_dispatch_ctx
         end
 
         C_UNLOAD: begin
-          if (unload_fin) state <= C_WAIT_RSP;
+          if (unload_fin) begin
+            if (unload_revoked && (status == STS_SUCCESS) && !tamper_seen && !tamper_rise)
+              status <= STS_KEY_REVOKED;
+            state <= C_WAIT_RSP;
+          end
         end
 
         C_WAIT_RSP: begin
@@ -179,7 +193,12 @@ module msl_dispatch_ctx
 
         C_HOLD: begin
           if (eng_running && !abort_sent) abort_sent <= 1'b1;
-          if (!id_busy && ((wr_pending == '0) || writes_dropped) && !eng_running) state <= C_ZERO;
+          if (!id_busy && ((wr_pending == '0) || writes_dropped) && !eng_running)
+            state <= after_run;
+        end
+
+        C_CLOSE_REQ: begin
+          if (unload_grant) state <= C_UNLOAD;
         end
 
         default: state <= C_ZERO;
@@ -204,7 +223,8 @@ module msl_dispatch_ctx
   assign abort_req = (state == C_HOLD) && eng_running && !abort_sent;
   assign zeroize = (state == C_ZERO);
   assign ctx_ready = (state == C_READY);
-  assign unload_req = (state == C_UNLOAD_REQ);
+  assign unload_req = (state == C_UNLOAD_REQ) || (state == C_CLOSE_REQ);
+  assign close_req = (state == C_CLOSE_REQ);
 
   assign end_valid = (state == C_END) && !dropped && !drop_now;
   assign end_tag = job.tag;

@@ -17,29 +17,19 @@ package msl_dispatch_pkg;
   localparam axi_id_t KEY_LOAD_ID = axi_id_t'(1 + MAX_CONTEXTS);
 
   // PAIRS THE DISPATCHER RUNS
-  // A pair is supported when the microcode ROM holds its program and the
-  // dispatcher can stage it. KEY_LOAD at the RSA sizes needs a context-to-slot
-  // copy that is not built, so it stays NOT_SUPPORTED whatever the ROM holds.
+  // A pair is supported when the microcode ROM holds its program
   typedef logic [6:0] pair_index_t;
 
   function automatic pair_index_t pair_index(input logic [3:0] op, input logic [2:0] size);
     return {op, size};
   endfunction
 
-  function automatic logic dispatcher_stages(input opcode_e op, input size_e size);
-    return !((op == OP_KEY_LOAD) && (size inside {SZ_RSA2048, SZ_RSA3072, SZ_RSA4096}));
-  endfunction
-
   function automatic logic [127:0] supported_pairs();
     logic [127:0] pairs;
     pairs = '0;
     for (int p = 0; p < msl_ucode_pkg::NUM_PROGRAMS; p++) begin
-      if (dispatcher_stages(
-              msl_ucode_pkg::UCODE_PROGRAMS[p].op, msl_ucode_pkg::UCODE_PROGRAMS[p].size
-          ))
-        pairs[pair_index(
-            msl_ucode_pkg::UCODE_PROGRAMS[p].op[3:0], msl_ucode_pkg::UCODE_PROGRAMS[p].size[2:0]
-        )] = 1'b1;
+      pairs[pair_index(msl_ucode_pkg::UCODE_PROGRAMS[p].op[3:0],
+                       msl_ucode_pkg::UCODE_PROGRAMS[p].size[2:0])] = 1'b1;
     end
     return pairs;
   endfunction
@@ -112,7 +102,8 @@ package msl_dispatch_pkg;
     return EC_IN_BASE + ctx_addr_t'(EC_FIELD_STRIDE * k);
   endfunction
 
-  function automatic field_index_t field_count(input opcode_e op, input logic key_in_slot);
+  function automatic field_index_t field_count(input opcode_e op, input size_e size,
+                                               input logic key_in_slot);
     case (op)
       OP_ECDSA_SIGN:   return key_in_slot ? 3'd1 : 3'd2;
       OP_ECDSA_VERIFY: return 3'd5;
@@ -121,7 +112,7 @@ package msl_dispatch_pkg;
       OP_X25519:       return key_in_slot ? 3'd1 : 3'd2;
       OP_RSA_CRT_SIGN: return 3'd1;
       OP_RSA_PUBLIC:   return 3'd3;
-      OP_KEY_LOAD:     return 3'd1;
+      OP_KEY_LOAD:     return is_rsa(size) ? 3'd7 : 3'd1;
       default:         return 3'd0;
     endcase
   endfunction
@@ -129,11 +120,15 @@ package msl_dispatch_pkg;
   // Field k of the input buffer, in buffer order
   function automatic field_t field_plan(input opcode_e op, input size_e size,
                                         input logic key_in_slot, input field_index_t index);
-    field_t       list   [MAX_FIELDS];
+    field_t       list      [MAX_FIELDS];
     field_bytes_t length;
+    field_bytes_t half;
     in_offset_t   step;
-    length = field_bytes(size);
-    step   = in_offset_t'(length);
+    in_offset_t   half_step;
+    length    = field_bytes(size);
+    half      = length >> 1;
+    step      = in_offset_t'(length);
+    half_step = in_offset_t'(half);
     for (int k = 0; k < MAX_FIELDS; k++) list[k] = '0;
 
     case (op)
@@ -167,14 +162,37 @@ package msl_dispatch_pkg;
             make_field(length, step + in_offset_t'(4), RSA_M_BASE, FORM_BIG, RANGE_MODULUS, 1'b0);
       end
       OP_KEY_LOAD: begin
-        if (size == SZ_X25519) list[0] = make_field(length, '0, '0, FORM_LITTLE, RANGE_NONE, 1'b0);
-        else list[0] = make_field(length, '0, '0, FORM_BIG, RANGE_ORDER, 1'b0);
+        if (is_rsa(size)) begin
+          // N, e, p, q, d_p, d_q, q_inv, checked by the load program
+          list[0] = make_field(length, '0, RSA_N_BASE, FORM_BIG, RANGE_NONE, 1'b0);
+          list[1] = make_field(field_bytes_t'(4), step, RSA_E_BASE, FORM_BIG, RANGE_NONE, 1'b0);
+          list[2] =
+              make_field(half, step + in_offset_t'(4), RSA_P_BASE, FORM_BIG, RANGE_NONE, 1'b0);
+          list[3] = make_field(half, step + in_offset_t'(4) + half_step, RSA_Q_BASE, FORM_BIG,
+                               RANGE_NONE, 1'b0);
+          list[4] = make_field(half, step + in_offset_t'(4) + 2 * half_step, RSA_DP_BASE, FORM_BIG,
+                               RANGE_NONE, 1'b0);
+          list[5] = make_field(half, step + in_offset_t'(4) + 3 * half_step, RSA_DQ_BASE, FORM_BIG,
+                               RANGE_NONE, 1'b0);
+          list[6] = make_field(
+              half,
+              step + in_offset_t'(4) + 4 * half_step,
+              RSA_QINV_BASE,
+              FORM_BIG,
+              RANGE_NONE,
+              1'b0
+          );
+        end else if (size == SZ_X25519) begin
+          list[0] = make_field(length, '0, '0, FORM_LITTLE, RANGE_NONE, 1'b0);
+        end else begin
+          list[0] = make_field(length, '0, '0, FORM_BIG, RANGE_ORDER, 1'b0);
+        end
       end
       default: ;
     endcase
 
     // A private key from a slot is the last field and is not read
-    if (index >= field_count(op, key_in_slot)) return '0;
+    if (index >= field_count(op, size, key_in_slot)) return '0;
     return list[index];
   endfunction
 

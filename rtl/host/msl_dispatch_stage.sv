@@ -63,6 +63,7 @@ module msl_dispatch_stage
     output logic         ld_cancel,
     input  logic         ld_done,
     input  logic         ld_revoked,
+    output logic         ld_busy,
 
     // ENTROPY
     input  logic        ent_valid,
@@ -117,7 +118,7 @@ module msl_dispatch_stage
 
   s_state_e                           state;
   djob_t                              job;
-  logic                               key_load;
+  logic                               key_load;  // slot written here, not through a context
   ctx_index_t                         ctx;
   axi_id_t                            id;
   status_e                            status;
@@ -178,6 +179,7 @@ module msl_dispatch_stage
   logic                               last_word;
   logic                               load_pass;
   logic                               request_open;
+  logic                               direct_load;
 
   assign dropped = fn_active && (fn_all || (fn_func == job.func));
   assign abort = drop_seen || dropped || tamper_hit || tamper_rise;
@@ -185,6 +187,13 @@ module msl_dispatch_stage
   assign fn_busy = (state != S_IDLE) && (dropped || drop_seen);
 
   assign take_ready = (state == S_IDLE);
+
+  // An RSA KEY_LOAD is staged into a context, and the slot is written from
+  // there after its program. One that never reached a context is cancelled here.
+  assign direct_load = take_key_load && (!is_rsa(take_job.size) || take_dead);
+
+  // The key store port is held from the take until the load is closed
+  assign ld_busy = key_load && !(state inside {S_IDLE, S_DRAIN, S_END});
 
   // DATA ROUTING
   // Data of other IDs belongs to voided or held jobs and is dropped here.
@@ -323,11 +332,11 @@ module msl_dispatch_stage
             field_t first_field;
             first_field = field_plan(take_job.op, take_job.size, take_job.key_in_slot, '0);
             job        <= take_job;
-            key_load   <= take_key_load;
+            key_load   <= direct_load;
             ctx        <= take_ctx;
-            id         <= take_key_load ? KEY_LOAD_ID : axi_id_t'(take_ctx) + axi_id_t'(1);
+            id         <= direct_load ? KEY_LOAD_ID : axi_id_t'(take_ctx) + axi_id_t'(1);
             copy_first <= (take_job.op == OP_RSA_CRT_SIGN);
-            fields     <= field_count(take_job.op, take_job.key_in_slot);
+            fields     <= field_count(take_job.op, take_job.size, take_job.key_in_slot);
             d_plan     <= first_field;
             d_words    <= words_of(first_field.bytes);
             word_left  <= words_of(first_field.bytes) - words_t'(1);
@@ -338,10 +347,10 @@ module msl_dispatch_stage
               tamper_hit <= take_tamper;
               drop_seen  <= !take_tamper;
               status     <= STS_TAMPER;
-              if (take_key_load) state <= S_LOAD_CANCEL;
+              if (direct_load) state <= S_LOAD_CANCEL;
               else if (take_tamper) state <= S_END;
             end else if ((take_job.op == OP_RSA_CRT_SIGN) || (field_count(
-                    take_job.op, take_job.key_in_slot
+                    take_job.op, take_job.size, take_job.key_in_slot
                 ) == '0)) begin
               state <= S_COPY_REQ;
             end else begin

@@ -1,6 +1,7 @@
 rtl/pkg/msl_pkg.sv
 rtl/pkg/msl_curve_pkg.sv
 dv/unit/dispatch/tb_ucode_pkg.sv
+dv/unit/dispatch/tb_dispatch_pkg.sv
 rtl/if/msl_fnrst_if.sv
 rtl/if/msl_qcfg_if.sv
 rtl/if/msl_dma_rd_if.sv

@@ -4,6 +4,7 @@ module tb_dispatch #(
 );
   import msl_pkg::*;
   import msl_dispatch_pkg::*;
+  import tb_dispatch_pkg::*;
 
   localparam logic [255:0] N256 = 256'hFFFFFFFF00000000FFFFFFFFFFFFFFFFBCE6FAADA7179E84F3B9CAC2FC632551;
   localparam int unsigned TIMEOUT = 200000;
@@ -76,7 +77,7 @@ module tb_dispatch #(
 
   // KEY STORE PORT
   // The bench can take the reserve and load channels while the dispatcher
-  // leaves them idle, to write slots that no staged KEY_LOAD writes yet.
+  // leaves them idle, to write slot images that no KEY_LOAD produces.
   logic bench_keys = 1'b0;
   logic bench_rsv_valid = 1'b0;
   slot_t bench_rsv_slot = '0;
@@ -194,20 +195,18 @@ module tb_dispatch #(
   end
 
   // HOST MEMORY
-  logic [7:0] memory[logic [63:0]];
+  tb_memory memory = new();
 
   function automatic logic [7:0] mem_byte(input logic [63:0] addr);
-    return memory.exists(addr) ? memory[addr] : 8'h00;
+    return memory.read(addr);
   endfunction
 
   task automatic put_field(input logic [63:0] addr, input logic [255:0] value);
-    for (int i = 0; i < 32; i++) memory[addr+i] = value[8*(31-i)+:8];
+    memory.put_value(addr, big_t'(value), 32);
   endtask
 
   function automatic logic [255:0] get_field(input logic [63:0] addr);
-    logic [255:0] value;
-    for (int i = 0; i < 32; i++) value[8*(31-i)+:8] = mem_byte(addr + i);
-    return value;
+    return 256'(memory.get_value(addr, 32));
   endfunction
 
   // DMA READ MODEL
@@ -366,7 +365,7 @@ module tb_dispatch #(
       if (unload_wr.data_valid && unload_wr.data_ready) begin
         for (int b = 0; b < 8; b++) begin
           if (8 * wr_open[0].got + b >= wr_open[0].pad)
-            memory[wr_open[0].addr+8*wr_open[0].got+b-wr_open[0].pad] = unload_wr.data[8*(7-b)+:8];
+            memory.bytes[wr_open[0].addr+8*wr_open[0].got+b-wr_open[0].pad] = unload_wr.data[8*(7-b)+:8];
           else if (unload_wr.data[8*(7-b)+:8] != 8'h00) wr_pad_dirty++;
         end
         wr_open[0].got++;
@@ -405,6 +404,7 @@ module tb_dispatch #(
   int end_count[16];
   status_e end_status_of[16];
   longint end_cycle[16];
+  logic [NUM_SLOTS-1:0] end_slot_valid[16];  // slot state when the end was taken
   int ends_total = 0;
 
   assign job.end_ready = end_open;
@@ -414,6 +414,7 @@ module tb_dispatch #(
       end_count[job.end_tag]++;
       end_status_of[job.end_tag] = job.end_status;
       end_cycle[job.end_tag] = cycle;
+      end_slot_valid[job.end_tag] = key.slot_valid;
       ends_total++;
       if (verbose) $display("%0d end tag %0d %s", cycle, job.end_tag, job.end_status.name());
     end
@@ -535,6 +536,7 @@ module tb_dispatch #(
 
   function automatic desc_t sign_desc(input logic [63:0] in_addr, input logic [63:0] out_addr,
                                       input logic in_slot, input slot_t slot);
+    /*verilator no_inline_task*/
     desc_t d;
     d = '0;
     d.opcode = 8'(OP_ECDSA_SIGN);
@@ -550,6 +552,7 @@ module tb_dispatch #(
 
   function automatic desc_t load_desc(input logic [63:0] in_addr, input slot_t slot,
                                       input logic [63:0] owner);
+    /*verilator no_inline_task*/
     desc_t d;
     d = '0;
     d.opcode = 8'(OP_KEY_LOAD);
@@ -568,12 +571,13 @@ module tb_dispatch #(
 
   // Pairs of the bench program table that the dispatcher stages
   function automatic logic ref_supported(input logic [7:0] op, input logic [7:0] size);
-    if (op == 8'h08 && size >= 8'h04) return 1'b0;  // RSA KEY_LOAD is not staged
+    /*verilator no_inline_task*/
     if (op == 8'h03 && size == 8'h01) return 1'b0;  // left out of the bench program table
     return 1'b1;
   endfunction
 
   function automatic int field_len(input logic [7:0] size);
+    /*verilator no_inline_task*/
     case (size)
       8'h00, 8'h03: return 32;
       8'h01: return 48;
@@ -585,6 +589,7 @@ module tb_dispatch #(
   endfunction
 
   function automatic void ref_lengths(input desc_t d, output int want_in, output int want_out);
+    /*verilator no_inline_task*/
     int l;
     int k;
     l = field_len(d.size);
@@ -705,5 +710,6 @@ module tb_dispatch #(
   endtask
 
   `include "tb_dispatch_cases.svh"
+  `include "tb_dispatch_rsa_load.svh"
 
 endmodule

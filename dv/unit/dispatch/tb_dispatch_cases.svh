@@ -3,6 +3,7 @@
   localparam logic [255:0] D_VALUE = 256'h5A1B_2C3D_4E5F_6071_8293_A4B5_C6D7_E8F9_0A1B_2C3D_4E5F_6071_8293_A4B5_C6D7_E8F9;
 
   function automatic logic [255:0] e_with(input logic [7:0] status_byte, input logic [7:0] length);
+    /*verilator no_inline_task*/
     logic [255:0] e;
     e = E_VALUE;
     e[7:0] = status_byte;
@@ -797,8 +798,6 @@
   // Curve values typed in from NIST SP 800-186, "Recommendations for
   // Discrete Logarithm-based Cryptography: Elliptic Curve Domain Parameters",
   // section 3.2.1: the field primes p and the group orders n.
-  typedef logic [4095:0] big_t;
-
   localparam big_t P256_P = 256'hFFFFFFFF00000001000000000000000000000000FFFFFFFFFFFFFFFFFFFFFFFF;
   localparam big_t P384_P = {
     128'hFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFF, 128'hFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFE, 128'hFFFFFFFF0000000000000000FFFFFFFF
@@ -842,25 +841,19 @@
   endfunction
 
   task automatic put_value(input logic [63:0] addr, input big_t value, input int bytes);
-    for (int i = 0; i < bytes; i++) memory[addr+i] = value[8*(bytes-1-i)+:8];
+    memory.put_value(addr, value, bytes);
   endtask
 
   task automatic put_little(input logic [63:0] addr, input big_t value, input int bytes);
-    for (int i = 0; i < bytes; i++) memory[addr+i] = value[8*i+:8];
+    memory.put_little(addr, value, bytes);
   endtask
 
   function automatic big_t get_value(input logic [63:0] addr, input int bytes);
-    big_t value;
-    value = '0;
-    for (int i = 0; i < bytes; i++) value[8*(bytes-1-i)+:8] = mem_byte(addr + i);
-    return value;
+    return memory.get_value(addr, bytes);
   endfunction
 
   function automatic big_t get_little(input logic [63:0] addr, input int bytes);
-    big_t value;
-    value = '0;
-    for (int i = 0; i < bytes; i++) value[8*i+:8] = mem_byte(addr + i);
-    return value;
+    return memory.get_little(addr, bytes);
   endfunction
 
   function automatic big_t filled(input int bytes, input logic [7:0] value);
@@ -872,7 +865,7 @@
   endfunction
 
   task automatic fill_bytes(input logic [63:0] addr, input int bytes, input logic [7:0] value);
-    for (int i = 0; i < bytes; i++) memory[addr+i] = value;
+    memory.fill(addr, bytes, value);
   endtask
 
   // A value of the given bytes with a recognizable pattern, a run length
@@ -889,6 +882,7 @@
   function automatic desc_t job_desc(input logic [7:0] op, input logic [7:0] size, input logic in_slot,
                                      input slot_t slot, input logic [63:0] in_addr,
                                      input logic [63:0] out_addr);
+    /*verilator no_inline_task*/
     desc_t d;
     int want_in;
     int want_out;
@@ -920,23 +914,15 @@
     for (int e = 0; e < NUM_ENGINES; e++) if (eng_starts[e] != starts_before[e]) engine = e;
   endtask
 
-  // Words base .. base + count - 1 of the context an engine last started
-  function automatic big_t snap_value(input int engine, input int base, input int count);
-    big_t value;
-    value = '0;
-    for (int k = 0; k < count; k++) value[64*k+:64] = eng_snap[engine][base+k];
-    return value;
-  endfunction
-
   // A value staged least significant word first and followed by zero words up to the stride
   task automatic expect_staged(input int engine, input int base, input big_t value, input int words,
                                input int span, input string what);
+    string error;
     if (engine < 0) begin
       check(1'b0, $sformatf("%s: no engine started", what));
     end else begin
-      check(snap_value(engine, base, words) == value, $sformatf(
-            "%s: staged %h, expected %h", what, snap_value(engine, base, words), value));
-      check(snap_value(engine, base + words, span - words) == '0, $sformatf("%s: words above it not zero", what));
+      error = staged_error(eng_snap[engine], base, value, words, span, what);
+      check(error == "", error);
     end
   endtask
 
@@ -1345,12 +1331,6 @@
 
   task automatic case_rsa();
     logic [7:0] sizes[3] = '{8'h04, 8'h05, 8'h06};
-    ctx_addr_t places[13] = '{
-        RSA_P_BASE, RSA_Q_BASE, RSA_DP_BASE, RSA_DQ_BASE, RSA_QINV_BASE, RSA_N_BASE, RSA_R2P_BASE,
-        RSA_R2Q_BASE, RSA_R2N_BASE, RSA_E_BASE, 10'd148, 10'd149, 10'd150
-    };
-    string names[13] = '{"p", "q", "d_p", "d_q", "q_inv", "N", "R^2 mod p", "R^2 mod q", "R^2 mod N", "e",
-                         "n' of p", "n' of q", "n' of N"};
     int tag;
     begin_case();
     reset_all();
@@ -1399,15 +1379,9 @@
       d = job_desc(OP_CRT, size, 1'b1, slot_t'(z), OPERAND_BASE, RESULT_BASE);
       run_job(job_t'(tag++ % 16), 3, d, st, engine);
       expect_status(st, STS_SUCCESS, $sformatf("RSA_CRT_SIGN size %0d", z));
-      for (int v = 0; v < 13; v++) begin
-        int words;
-        words = (v == 5 || v == 8) ? s : (v >= 9) ? 1 : s / 2;
-        expect_staged(engine, places[v], values[v], words, (v >= 9) ? 1 : words + 1,
-                      $sformatf("RSA_CRT_SIGN size %0d %s", z, names[v]));
-      end
+      expect_rsa_slot(engine, size, values, $sformatf("RSA_CRT_SIGN size %0d", z));
       expect_staged(engine, RSA_M_BASE, m, s, s + 1, $sformatf("RSA_CRT_SIGN size %0d m", z));
       if (engine >= 0) begin
-        check(eng_snap[engine][145] == '0 && eng_snap[engine][151] == '0, "RSA_CRT_SIGN words beside e and n' not zero");
         check(eng_snap[engine][RSA_ENT_BASE][63:48] == 16'hE17E && eng_snap[engine][RSA_ENT_BASE+1][63:48] == 16'hE17E,
               "RSA_CRT_SIGN entropy words");
       end
@@ -1431,9 +1405,9 @@
       d = job_desc(OP_SIGN, 8'h00, 1'b1, slot_t'(z), OPERAND_BASE, RESULT_BASE);
       run_job(job_t'(tag++ % 16), 3, d, st, engine);
       expect_status(st, STS_KEY_ACCESS, $sformatf("ECDSA_SIGN on the RSA slot of size %0d", z));
-      d = job_desc(OP_LOAD, size, 1'b0, slot_t'(8 + z), OPERAND_BASE, '0);
+      d = job_desc(OP_LOAD, size, 1'b0, slot_t'(z), OPERAND_BASE, '0);
       run_job(job_t'(tag++ % 16), 0, d, st, engine);
-      expect_status(st, STS_NOT_SUPPORTED, $sformatf("RSA KEY_LOAD size %0d", z));
+      expect_status(st, STS_KEY_ACCESS, $sformatf("RSA KEY_LOAD size %0d onto a valid slot", z));
     end
     begin
       desc_t d;
@@ -1446,35 +1420,183 @@
     end_case("dispatch_rsa");
   endtask
 
+  // CASE RUNNER
+  // Every case runs in its own process, started by its index. Verilator
+  // inlines a task into its caller, so one process calling every case would
+  // compile as one very large function.
+  localparam int unsigned DISPATCH_CASES = 17;
+  localparam string CASE_NAMES[21] = '{
+      "decode_order",
+      "key_load",
+      "early_end",
+      "sign_beside_sweep",
+      "assignment",
+      "long_job",
+      "function_reset",
+      "flr_every_stage",
+      "tamper",
+      "unload_stop",
+      "staging_maps",
+      "range_edges",
+      "x25519",
+      "rsa",
+      "rsa_load",
+      "rsa_load_stops",
+      "rsa_load_overlap",
+      "key_load_races",
+      "zeroize_copy",
+      "zeroize_time",
+      "copy_back_to_back"
+  };
+
+  int case_turn = -1;
+
   initial begin
     string group;
     string only;
     int seed;
+    int first;
+    int last;
     if (!$value$plusargs("group=%s", group)) group = "dispatch";
     if (!$value$plusargs("case=%s", only)) only = "";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     wait_cycles(2);
-    if (group == "dispatch") begin
-      if (only == "" || only == "decode_order") case_decode_order();
-      if (only == "" || only == "key_load") case_key_load();
-      if (only == "" || only == "early_end") case_early_end();
-      if (only == "" || only == "sign_beside_sweep") case_sign_beside_sweep();
-      if (only == "" || only == "assignment") case_assignment();
-      if (NUM_ENGINES == 4 && (only == "" || only == "long_job")) case_long_job();
-      if (NUM_ENGINES != 4) $display("dispatch_long_job not run: it places jobs on four engines");
-      if (only == "" || only == "function_reset") case_function_reset();
-      if (only == "" || only == "flr_every_stage") case_flr_every_stage();
-      if (only == "" || only == "tamper") case_tamper();
-      if (only == "" || only == "unload_stop") case_unload_stop();
-      if (only == "" || only == "staging_maps") case_staging_maps();
-      if (only == "" || only == "range_edges") case_range_edges();
-      if (only == "" || only == "x25519") case_x25519();
-      if (only == "" || only == "rsa") case_rsa();
-    end else begin
-      if (only == "" || only == "key_load_races") case_key_load_races();
-      if (only == "" || only == "zeroize_copy") case_zeroize_copy();
-      if (only == "" || only == "zeroize_time") case_zeroize_time();
-      if (only == "" || only == "copy_back_to_back") case_copy_back_to_back();
+    first = (group == "dispatch") ? 0 : DISPATCH_CASES;
+    last  = (group == "dispatch") ? DISPATCH_CASES : $size(CASE_NAMES);
+    for (int k = first; k < last; k++) begin
+      if (only != "" && only != CASE_NAMES[k]) continue;
+      if (CASE_NAMES[k] == "long_job" && NUM_ENGINES != 4) begin
+        $display("dispatch_long_job not run: it places jobs on four engines");
+        continue;
+      end
+      case_turn = k;
+      wait (case_turn == -1);
     end
     $finish;
+  end
+
+  initial begin
+    wait (case_turn == 0);
+    case_decode_order();
+    case_turn = -1;
+  end
+
+  initial begin
+    wait (case_turn == 1);
+    case_key_load();
+    case_turn = -1;
+  end
+
+  initial begin
+    wait (case_turn == 2);
+    case_early_end();
+    case_turn = -1;
+  end
+
+  initial begin
+    wait (case_turn == 3);
+    case_sign_beside_sweep();
+    case_turn = -1;
+  end
+
+  initial begin
+    wait (case_turn == 4);
+    case_assignment();
+    case_turn = -1;
+  end
+
+  initial begin
+    wait (case_turn == 5);
+    case_long_job();
+    case_turn = -1;
+  end
+
+  initial begin
+    wait (case_turn == 6);
+    case_function_reset();
+    case_turn = -1;
+  end
+
+  initial begin
+    wait (case_turn == 7);
+    case_flr_every_stage();
+    case_turn = -1;
+  end
+
+  initial begin
+    wait (case_turn == 8);
+    case_tamper();
+    case_turn = -1;
+  end
+
+  initial begin
+    wait (case_turn == 9);
+    case_unload_stop();
+    case_turn = -1;
+  end
+
+  initial begin
+    wait (case_turn == 10);
+    case_staging_maps();
+    case_turn = -1;
+  end
+
+  initial begin
+    wait (case_turn == 11);
+    case_range_edges();
+    case_turn = -1;
+  end
+
+  initial begin
+    wait (case_turn == 12);
+    case_x25519();
+    case_turn = -1;
+  end
+
+  initial begin
+    wait (case_turn == 13);
+    case_rsa();
+    case_turn = -1;
+  end
+
+  initial begin
+    wait (case_turn == 14);
+    case_rsa_load();
+    case_turn = -1;
+  end
+
+  initial begin
+    wait (case_turn == 15);
+    case_rsa_load_stops();
+    case_turn = -1;
+  end
+
+  initial begin
+    wait (case_turn == 16);
+    case_rsa_load_overlap();
+    case_turn = -1;
+  end
+
+  initial begin
+    wait (case_turn == 17);
+    case_key_load_races();
+    case_turn = -1;
+  end
+
+  initial begin
+    wait (case_turn == 18);
+    case_zeroize_copy();
+    case_turn = -1;
+  end
+
+  initial begin
+    wait (case_turn == 19);
+    case_zeroize_time();
+    case_turn = -1;
+  end
+
+  initial begin
+    wait (case_turn == 20);
+    case_copy_back_to_back();
+    case_turn = -1;
   end

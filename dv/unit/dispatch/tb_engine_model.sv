@@ -2,6 +2,7 @@
 module tb_engine_model
   import msl_pkg::*;
   import msl_dispatch_pkg::*;
+  import tb_dispatch_pkg::*;
 (
     input  logic             clk,
     input  logic             rst_n,
@@ -25,26 +26,32 @@ module tb_engine_model
 
   // Results, by opcode: ECDSA_SIGN returns the staged key as r and e as s,
   // EC_KEYGEN the key and input field 0, ECDH and X25519 input field 0, and
-  // the RSA programs leave m in place as the result. The low byte of word 0
-  // selects a failing status for the status tests.
+  // the RSA programs leave m in place as the result. An RSA KEY_LOAD writes
+  // load_word() values to the n' and R^2 places and scribbles over the work
+  // area. The low byte of the control word (word 0, or word 0 of N for
+  // KEY_LOAD) selects a failing status for the status tests.
   task automatic finish(input logic c);
     logic entropy_ok;
     eng_status_e result;
     opcode_e op;
     size_e size;
     int count;
+    int s;
+    logic [63:0] control;
     ctx_addr_t base;
     op = eng.ctx_op[c];
     size = eng.ctx_size[c];
     count = int'(entropy_words(op, size));
     base = entropy_base(op);
     entropy_ok = 1'b1;
+    s = int'(size_words(size));
     for (int k = 0; k < count; k++) begin
       if (mem[c][base+k][63:48] != 16'hE17E) entropy_ok = 1'b0;
       if (k > 0 && mem[c][base+k] != mem[c][base+k-1] + 64'd1) entropy_ok = 1'b0;
     end
-    if (!(op inside {OP_RSA_CRT_SIGN, OP_RSA_PUBLIC}) && mem[c][base+count] != '0) entropy_ok = 1'b0;
-    case (mem[c][0][7:0])
+    if (!(op inside {OP_RSA_CRT_SIGN, OP_RSA_PUBLIC, OP_KEY_LOAD}) && mem[c][base+count] != '0) entropy_ok = 1'b0;
+    control = control_word(c, op);
+    case (control[7:0])
       8'hF1:   result = ENG_FAULT;
       8'hF2:   result = ENG_ZERO_RESULT;
       8'hF3:   result = ENG_SIG_INVALID;
@@ -61,10 +68,23 @@ module tb_engine_model
         default: ;
       endcase
     end
+    if (op == OP_KEY_LOAD) begin
+      for (int k = 0; k < 3; k++) mem[c][148+k] = load_word(k, 0);
+      for (int w = 0; w < s; w++) mem[c][RSA_R2N_BASE+w] = load_word(3, w);
+      for (int w = 0; w < s / 2; w++) begin
+        mem[c][RSA_R2P_BASE+w] = load_word(4, w);
+        mem[c][RSA_R2Q_BASE+w] = load_word(5, w);
+      end
+      for (int a = 344; a < 864; a++) mem[c][a] = {16'hBAD0, 48'(a)};
+    end
     eng.done <= 1'b1;
     eng.done_ctx <= c;
     eng.done_status <= result;
   endtask
+
+  function automatic logic [63:0] control_word(input logic c, input opcode_e op);
+    return (op == OP_KEY_LOAD) ? mem[c][RSA_N_BASE] : mem[c][EC_IN_BASE];
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -141,6 +161,7 @@ module tb_engine_model
       end else if (!eng.done) begin
         for (int i = 0; i < NUM_CTX; i++) begin
           logic c;
+          logic [63:0] control;
           c = last_ctx ^ 1'(i + 1);
           if (eng.ctx_ready[c] && !eng.start && !eng.busy) begin
             eng.start <= 1'b1;
@@ -149,8 +170,9 @@ module tb_engine_model
             eng.run_ctx <= c;
             snap <= mem[c];
             starts <= starts + 1;
-            if (mem[c][EC_IN_BASE][15:0] == 16'hFF00) eng.remaining <= REMAINING_BITS'(LONG_RUN);
-            else eng.remaining <= REMAINING_BITS'(RUN_BASE + 64 * int'(mem[c][EC_IN_BASE][15:8]));
+            control = control_word(c, eng.ctx_op[c]);
+            if (control[15:0] == 16'hFF00) eng.remaining <= REMAINING_BITS'(LONG_RUN);
+            else eng.remaining <= REMAINING_BITS'(RUN_BASE + 64 * int'(control[15:8]));
             last_ctx <= c;
             break;
           end

@@ -13,10 +13,9 @@ package msl_ucode_pkg;
   } uc_prog_t;
 
   // Every pair of the specification except EC_KEYGEN on P-384, which stays
-  // out to check NOT_SUPPORTED. KEY_LOAD at the RSA sizes is listed and must
-  // still be refused. ECDSA_SIGN on P-256 keeps the length of the real program,
-  // which the context choice cases depend on.
-  localparam int unsigned NUM_PROGRAMS = 24;
+  // out to check NOT_SUPPORTED. ECDSA_SIGN on P-256 keeps the length of the
+  // real program, which the context choice cases depend on.
+  localparam int unsigned NUM_PROGRAMS = 25;
 
   localparam uc_prog_t UCODE_PROGRAMS[NUM_PROGRAMS] = '{
       '{OP_ECDSA_SIGN, SZ_P256, pc_t'(0), 50000},
@@ -42,7 +41,8 @@ package msl_ucode_pkg;
       '{OP_KEY_LOAD, SZ_P521, pc_t'(0), 16},
       '{OP_KEY_LOAD, SZ_X25519, pc_t'(0), 16},
       '{OP_KEY_LOAD, SZ_RSA2048, pc_t'(0), 40000},
-      '{OP_KEY_LOAD, SZ_RSA3072, pc_t'(0), 80000}
+      '{OP_KEY_LOAD, SZ_RSA3072, pc_t'(0), 80000},
+      '{OP_KEY_LOAD, SZ_RSA4096, pc_t'(0), 160000}
   };
 
 endpackage
