@@ -332,10 +332,10 @@ Each line is a failing test, a missed target or a feature not built yet.
   of 30 minutes. On 2 cores it is estimated, not measured, at 90 to 100
   minutes. The largest items are the `msl_pke` build (about 16 minutes of
   wall time at 4 jobs), the Yosys elaboration, and the dispatcher bench,
-  whose build grew to several minutes because its 4,096-bit helpers land in
-  one generated function and which three dispatcher mutant rows rebuild
-  (about 7 minutes each). Five engine-level benches each build a whole
-  engine.
+  which three dispatcher mutant rows rebuild. That bench's build has since
+  been cut from 497 to 212 CPU-seconds (`make dispatch-bench` under
+  `/usr/bin/time`, user plus system), and the CI figures above predate the
+  cut. Five engine-level benches each build a whole engine.
 - The testbench's READY figure counts from the previous reset release, so it
   overstates the time by about 9 cycles.
 - `make elab` reads each top with the engine's plain-port leaf modules as
