@@ -29,7 +29,10 @@ First review
      - Blind with r times 8ll', so the multiple annihilates both groups, and
        run the ladder over 573 bits
      - ``test-engine-x25519`` group x25519_twist (u = 2 and two random twist
-       points, each with r = 0, all-ones and random), ``test-ucode-model-x25519``
+       points, each with r = 0, all-ones and random), ``test-ucode-model-x25519``,
+       ``test-top`` ct_x25519 (the same three twist points at the ports, each
+       with one of r = 0, all-ones and random, and every pairing in
+       ``test-top-long``)
    * - R2
      - A subtraction that selects by the sign of a - b + 2N always takes
        a - b + 2N, so 5 - 3 gives 2N + 2 and the next product leaves [0, 2N)
@@ -54,7 +57,10 @@ First review
      - high
      - Every read burst of one job's staging uses one ID
      - ``test-dma`` (fields across 4 KiB with reordering across IDs),
-       ``test-top`` sign (operands crossing 4 KiB, reordered responses)
+       ``test-top`` sign (operands crossing 4 KiB, reordered responses),
+       ``test-top`` cross_page (eight jobs of four opcodes from four
+       functions staging at once, every input across 4 KiB, responses
+       reordered across IDs, one ID per job's input reads)
    * - R5
      - A job checks slot 7 at decode, the PF zeroizes or reloads slot 7 while
        the job waits, and the job signs with zeros or another tenant's key
@@ -107,14 +113,19 @@ First review
      - medium
      - Take the (r + n) branch only when r < p - n, a public compare
      - ``test-engine-ec`` and ``test-ucode-model-nist``, case r_plus_n_crafted
-       of the verify edge files at every curve
+       of the verify edge files at every curve. ``test-top`` ec_verify
+       (r = x(R) + p - n refused and x(R) above n accepted at P-256, every
+       curve in ``test-top-long`` curves)
    * - R11
      - An RSA-4096 job at the head of a queue keeps later finished jobs of the
        queue in the job table until no queue can fetch
      - medium
      - Per-queue cap on job-table entries (reset 4), dispatch to the context
        that starts soonest by the engines' public remaining cycles
-     - ``test-qm`` (caps), ``test-dispatch`` (assignment)
+     - ``test-qm`` (caps), ``test-dispatch`` (assignment), ``test-top``
+       long_beside (RSA-4096 public jobs, each followed in its queue by short
+       jobs, beside P-256 signs of two other functions). RSA-4096 sign cannot
+       be loaded yet, so the long job is the public operation
    * - R12
      - Zeroizing 32 slots at 512 bits per access takes 1,536 cycles
      - medium
@@ -167,7 +178,9 @@ Second review
      - ``test-dispatch`` (inline and KEY_LOAD d = 0 and d = n), ``test-top``
        sign (inline d = 0, n, n + 1 and all-ones), ``test-dispatch``
        dispatch_range_edges (P-521 x + p refused, ECDH inline d = 0 refused,
-       every bound - 1 and bound)
+       every bound - 1 and bound), ``test-top`` ecdh ((x + p, y) and
+       (x, y + p) at P-521, inline d = 0 at every curve) and ec_verify
+       ((Qx + p, Qy) at P-521)
    * - S4
      - RSA primes stay in the multiplier's modulus cache after done, FLR and
        tamper, and blinded exponents stay in the scalar unit

@@ -8,6 +8,7 @@ package msl_tb_pkg;
   `include "msl_tb_axi_mem.svh"
   `include "msl_tb_agents.svh"
   `include "msl_tb_job.svh"
+  `include "msl_tb_ct_case.svh"
   `include "msl_tb_model.svh"
   `include "msl_tb_scoreboard.svh"
   `include "msl_tb_host.svh"

@@ -38,6 +38,21 @@ class msl_tb_tests extends msl_tb_env;
       "sign_curves": t_sign_curves();
       "x25519": t_x25519();
       "curves": t_curves();
+      "ct_sign_p384": t_ct_ec(1, CURVE_P384);
+      "ct_sign_p521": t_ct_ec(1, CURVE_P521);
+      "ct_keygen": t_ct_ec(3, CURVE_P256);
+      "ct_keygen_p384": t_ct_ec(3, CURVE_P384);
+      "ct_keygen_p521": t_ct_ec(3, CURVE_P521);
+      "ct_ecdh": t_ct_ec(4, CURVE_P256);
+      "ct_ecdh_p384": t_ct_ec(4, CURVE_P384);
+      "ct_ecdh_p521": t_ct_ec(4, CURVE_P521);
+      "ct_x25519": t_ct_x25519();
+      "ct_rsa_public": t_ct_rsa_public(8'd4);
+      "ct_rsa_public_3072": t_ct_rsa_public(8'd5);
+      "ct_rsa_public_4096": t_ct_rsa_public(8'd6);
+      "ct_rsa_sign": t_ct_rsa_sign();
+      "cross_page": t_cross_page();
+      "long_beside": t_long_beside();
       default: msl_tb_report::error($sformatf("unknown test '%s'", test_name));
     endcase
   endtask
@@ -211,4 +226,6 @@ class msl_tb_tests extends msl_tb_env;
   `include "msl_tb_tests_stages.svh"
   `include "msl_tb_tests_smoke.svh"
   `include "msl_tb_tests_ops.svh"
+  `include "msl_tb_tests_ct.svh"
+  `include "msl_tb_tests_review.svh"
 endclass

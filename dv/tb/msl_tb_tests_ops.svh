@@ -450,6 +450,35 @@ task t_ec_verify();
     verify_job(curve, e, r, s, qx, qy, 8'h00, "good");
     if (ec_verify(curve, qx, qy, e, r, s) != 1)
       msl_tb_report::error($sformatf("%s reference signature does not verify", curve_name(curve)));
+
+    // r = x(R) + p - n with R = kG, so only an unconditional (r + n) compare accepts it
+    begin
+      num_t k_crafted, rx, ry, r_crafted, s_crafted;
+      do begin
+        k_crafted = random_below(n);
+        void'(ec_pubkey(curve, k_crafted, rx, ry));
+        r_crafted = rx + (p - n);
+      end while (r_crafted >= n);
+      s_crafted = ref_mod_mul(ref_mod_exp(k_crafted, n - 2, n),
+                              ref_mod(e + ref_mod_mul(r_crafted, d, n), n), n);
+      if (ref_mod(r_crafted + n, p) != rx)
+        msl_tb_report::error($sformatf("%s crafted r: r + n is not x(R) mod p", curve_name(curve)));
+      if (ec_verify(curve, qx, qy, e, r_crafted, s_crafted) != 0)
+        msl_tb_report::error($sformatf(
+                             "%s crafted r: the reference does not reject it", curve_name(curve)));
+      verify_job(curve, e, r_crafted, s_crafted, qx, qy, 8'h0C, "crafted r = x(R) + p - n");
+    end
+
+    // x(R) in [n, p) with r = x(R) - n, accepted through the (r + n) compare
+    begin
+      num_t e_edge, r_edge, s_edge, qx_edge, qy_edge;
+      if (verify_edge_row(curve, "x_above_n", e_edge, r_edge, s_edge, qx_edge, qy_edge)) begin
+        if (ec_verify(curve, qx_edge, qy_edge, e_edge, r_edge, s_edge) != 1)
+          msl_tb_report::error(
+              $sformatf("%s x_above_n: the reference does not accept it", curve_name(curve)));
+        verify_job(curve, e_edge, r_edge, s_edge, qx_edge, qy_edge, 8'h00, "x(R) above n");
+      end
+    end
     if (curve != CURVE_P256) continue;
 
     // rejected signatures

@@ -1,13 +1,16 @@
 TOP_TB_DIR := $(BUILD)/top
 TOP_TB_SEED ?= 1
 # Longest first, so the parallel runs end together.
-TOP_TB_TESTS ?= ctime sign random keyslot rsa_sign ec_verify rsa_fault rsa_pq key_access x25519 keygen \
-                ecdh rsa_public decode backpressure rings flr reset regs cpl_error disable_rebind \
-                first_access desc_error
+TOP_TB_TESTS ?= ct_sign_p384 ctime sign random keyslot rsa_sign ct_rsa_sign long_beside \
+                ec_verify ct_x25519 ct_ecdh rsa_fault rsa_pq key_access x25519 cross_page keygen \
+                ct_keygen ecdh rsa_public ct_rsa_public decode backpressure rings flr reset regs \
+                cpl_error disable_rebind first_access desc_error
 
-# The constant-time run in CI takes the eight edge keys and two random ones.
-# TOP_TB_TESTS=ctime TOP_TB_PLUSARGS=+CT_KEYS=64 runs the full set of random keys.
-TOP_TB_PLUSARGS ?= +CT_KEYS=2
+# The constant-time runs in CI take the short edge sets and two random keys,
+# none for jobs past 200,000 cycles. P-521 sign, at 600,000 cycles a job, runs
+# in test-top-long only. TOP_TB_TESTS=ctime TOP_TB_PLUSARGS=+CT_KEYS=64 runs
+# the full set of random keys.
+TOP_TB_PLUSARGS ?= +CT_KEYS=2 +CT_SLOW_KEYS=0
 
 TESTS += test-top
 
@@ -27,14 +30,21 @@ test-top: top-bench
 # Long runs outside CI: function reset and tamper at every stage of a job,
 # sign throughput on four engines against a one-engine build, CRT signs with
 # moduli one bit short at 3,072 and 4,096 bits, sign at P-384 and P-521, and
-# verify, ECDH and keygen at every curve.
-TOP_LONG_TESTS ?= flr_stages tamper_stages scaling rsa_short sign_curves curves
-TOP_LONG_TIMEOUT ?= 5400
+# verify, ECDH and keygen at every curve, and the constant-time sweeps of
+# every secret operation over 64 random keys and all edge values. Each P-521
+# sweep simulates about 40 million cycles, three to four CPU-hours at the
+# testbench's speed of about 3,500 cycles per second, hence the time limit.
+TOP_LONG_TESTS ?= ct_ecdh_p521 ct_sign_p521 ct_keygen_p521 flr_stages tamper_stages scaling \
+                  ct_ecdh_p384 ct_sign_p384 ct_keygen_p384 ct_rsa_sign rsa_short sign_curves curves \
+                  ct_x25519 ct_ecdh ct_keygen ct_rsa_public_4096 ct_rsa_public_3072 ct_rsa_public
+TOP_LONG_PLUSARGS ?= +CT_KEYS=64 +CT_EDGES
+TOP_LONG_TIMEOUT ?= 14400
 
 .PHONY: test-top-long
 
 test-top-long:
 	@mkdir -p $(TOP_TB_DIR)
-	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) JOBS=$(JOBS) TOP_TB_PLUSARGS="" TOP_TB_TIMEOUT=$(TOP_LONG_TIMEOUT) \
+	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) JOBS=$(JOBS) TOP_TB_PLUSARGS="$(TOP_LONG_PLUSARGS)" \
+	  TOP_TB_TIMEOUT=$(TOP_LONG_TIMEOUT) \
 	  scripts/run_test.sh $@ \
 	  dv/tb/run_long.sh $(TOP_TB_DIR) $(BUILD)/top_one_engine $(TOP_TB_SEED) $(TOP_LONG_TESTS)
