@@ -47,6 +47,14 @@ module msl_mmul_chk #(
     input logic                                                      res_done,
     input logic              [      SLOT_ID_BITS-1:0]                res_done_slot,
     input logic                                                      acc_bypass,
+    input logic                                                      copy_write,
+    input logic                                                      copy_to_a,
+    input logic                                                      copy_to_b,
+    input logic                                                      copy_stream,
+    input logic                                                      copy_read_en,
+    input logic                                                      drain_read_en,
+    input logic              [                   3:0]                copy_read_row,
+    input logic              [                   3:0]                drain_read_row,
     input logic                                                      scrub_busy
 );
 
@@ -177,6 +185,19 @@ module msl_mmul_chk #(
   accumulator_bypass_taken :
   cover property (@(posedge clk) disable iff (!rst_n) acc_bypass);
 
+  // STORE PORTS
+  // Each store has one write port and each result RAM one read port.
+  copy_misses_loads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copy_write |-> !(copy_to_a && arrive_a) && !(copy_to_b && arrive_b));
+
+  copy_misses_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copy_read_en && drain_read_en |-> copy_read_row[0] != drain_read_row[0]);
+
+  copy_streams_row :
+  cover property (@(posedge clk) disable iff (!rst_n) copy_stream);
+
   scrub_finished :
   cover property (@(posedge clk) disable iff (!rst_n) $fell(scrub_busy));
 
@@ -230,5 +251,13 @@ bind msl_mmul msl_mmul_chk #(
     .res_done(res_done),
     .res_done_slot(res_done_slot),
     .acc_bypass(acc_bypass),
+    .copy_write(copy_write),
+    .copy_to_a(copy_to_a),
+    .copy_to_b(copy_to_b),
+    .copy_stream(copy_stream),
+    .copy_read_en(copy_read_en),
+    .drain_read_en(drain_read_en),
+    .copy_read_row(copy_read_row),
+    .drain_read_row(drain_read_row),
     .scrub_busy(scrub_busy)
 );

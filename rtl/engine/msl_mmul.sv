@@ -149,6 +149,13 @@ module msl_mmul #(
   logic        [3:0] arrive_row;
   row_t              arrive_data;
 
+  logic              next_a;
+  logic              next_b;
+  logic              copy_read_en;
+  logic              copy_stream;
+  slot_t             copy_read_src;
+  logic        [3:0] copy_read_row;
+  logic              copy_read_ok;
   slot_t             copy_dst;
   slot_t             copy_src;
   logic              copy_to_a;
@@ -311,6 +318,8 @@ module msl_mmul #(
   // ===========================================================================
   logic load_rel_valid;
   tag_t load_rel_tag;
+  logic load_next_write;
+  logic [1:0] load_next_target;
 
   msl_mmul_load #(
       .SLOT_ID_BITS(SLOT_ID_BITS),
@@ -336,6 +345,8 @@ module msl_mmul #(
       .arrive_target(arrive_target),
       .arrive_slot  (arrive_slot),
       .arrive_row   (arrive_row),
+      .next_write   (load_next_write),
+      .next_target  (load_next_target),
       .rel_valid    (load_rel_valid),
       .rel_tag      (load_rel_tag),
       .busy         (loader_busy)
@@ -355,6 +366,8 @@ module msl_mmul #(
     arrive_b = arrive_write && (arrive_target == TARGET_B);
     arrive_n = arrive_write && (arrive_target == TARGET_N);
     arrive_np = arrive_write && (arrive_target == TARGET_NP);
+    next_a = load_next_write && (load_next_target == TARGET_A);
+    next_b = load_next_write && (load_next_target == TARGET_B);
     arrive_guard_row = (arrive_row == arrive_words[6:3]);
     arrive_guard_word = word_of(arrive_data, arrive_words[2:0]);
   end
@@ -367,38 +380,50 @@ module msl_mmul #(
       .SLOTS       (SLOTS),
       .SLOT_ID_BITS(SLOT_ID_BITS)
   ) u_copy (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (clear_all),
-      .slot_state (slot_state),
-      .slot_cmd   (slot_cmd),
-      .slot_rows  (slot_rows),
-      .slot_a_fwd (slot_a_fwd),
-      .slot_b_fwd (slot_b_fwd),
-      .slot_a_src (slot_a_src),
-      .slot_b_src (slot_b_src),
-      .slot_a_done(slot_a_done),
-      .slot_b_done(slot_b_done),
-      .slot_result(slot_result),
-      .arrive_b   (arrive_b),
-      .read_data  (copy_data),
-      .dst        (copy_dst),
-      .src        (copy_src),
-      .to_a       (copy_to_a),
-      .to_b       (copy_to_b),
-      .row        (copy_row),
-      .last       (copy_last),
-      .guard_row  (copy_guard_row),
-      .guard_bit  (copy_guard_bit),
-      .write      (copy_write)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear_all),
+      .slot_state   (slot_state),
+      .slot_cmd     (slot_cmd),
+      .slot_rows    (slot_rows),
+      .slot_a_fwd   (slot_a_fwd),
+      .slot_b_fwd   (slot_b_fwd),
+      .slot_a_src   (slot_a_src),
+      .slot_b_src   (slot_b_src),
+      .slot_a_done  (slot_a_done),
+      .slot_b_done  (slot_b_done),
+      .slot_result  (slot_result),
+      .next_a       (next_a),
+      .next_b       (next_b),
+      .res_row_valid(res_row_valid),
+      .res_row_slot (res_row_slot),
+      .res_row_index(res_row_index),
+      .read_en      (copy_read_en),
+      .stream       (copy_stream),
+      .read_src     (copy_read_src),
+      .read_row     (copy_read_row),
+      .read_ok      (copy_read_ok),
+      .read_data    (copy_data),
+      .dst          (copy_dst),
+      .src          (copy_src),
+      .to_a         (copy_to_a),
+      .to_b         (copy_to_b),
+      .row          (copy_row),
+      .last         (copy_last),
+      .guard_row    (copy_guard_row),
+      .guard_bit    (copy_guard_bit),
+      .write        (copy_write)
   );
 
   // ===========================================================================
   // OPERAND AND RESULT ROWS
   // ===========================================================================
-  logic  [6:0] quot_a_index;
+  logic        quot_read_en;
+  slot_t       quot_read_slot;
+  logic  [6:0] quot_read_index;
   word_t       quot_a_word;
   word_t       a_low            [SLOTS];
+  logic        drain_read_en;
   slot_t       drain_read_slot;
   logic  [3:0] drain_read_row;
   row_t        drain_read_data;
@@ -426,21 +451,27 @@ module msl_mmul #(
       .arrive_slot    (arrive_slot),
       .arrive_row     (arrive_row),
       .arrive_data    (arrive_data),
+      .copy_read_en   (copy_read_en),
+      .copy_stream    (copy_stream),
+      .copy_read_src  (copy_read_src),
+      .copy_read_row  (copy_read_row),
+      .copy_read_ok   (copy_read_ok),
+      .copy_data      (copy_data),
       .copy_write     (copy_write),
       .copy_to_a      (copy_to_a),
       .copy_to_b      (copy_to_b),
       .copy_dst       (copy_dst),
-      .copy_src       (copy_src),
       .copy_row       (copy_row),
-      .copy_data      (copy_data),
       .res_row_valid  (res_row_valid),
       .res_row_slot   (res_row_slot),
       .res_row_index  (res_row_index),
       .res_row_data   (res_row_data),
-      .quot_slot      (quot_slot),
-      .quot_index     (quot_a_index),
+      .quot_read_en   (quot_read_en),
+      .quot_read_slot (quot_read_slot),
+      .quot_read_index(quot_read_index),
       .quot_word      (quot_a_word),
       .a_low          (a_low),
+      .drain_read_en  (drain_read_en),
       .drain_slot     (drain_read_slot),
       .drain_row      (drain_read_row),
       .drain_data     (drain_read_data),
@@ -471,7 +502,6 @@ module msl_mmul #(
 
   assign quot_trigger = win_valid && win_info.quot_trigger;
   assign quot_slot = win_info.slot;
-  assign quot_a_index = win_info.iter + 7'd1;
 
   // t_0 of the next frame: word 1 of this one plus the carry out of word 0
   always_comb begin
@@ -677,6 +707,12 @@ module msl_mmul #(
     );
   end
 
+  // a_{i+1} is read from the A rows two cycles ahead of the quotient path
+  assign quot_read_en    = beat_q[2].valid && beat_q[2].quot_trigger;
+  assign quot_read_slot  = beat_q[2].slot;
+  assign quot_read_index = beat_q[2].iter + 7'd1;
+
+
   // ===========================================================================
   // ACCUMULATE
   // ===========================================================================
@@ -795,6 +831,7 @@ module msl_mmul #(
       .start_ready(drain_ready),
       .start_slot (drain_pick_slot),
       .start_cmd  (slot_cmd[drain_pick_slot]),
+      .read_en    (drain_read_en),
       .read_slot  (drain_read_slot),
       .read_row   (drain_read_row),
       .read_data  (drain_read_data),

@@ -19,12 +19,25 @@ module msl_mmul_copy #(
     input logic                                         slot_b_done[SLOTS],
     input logic                      [             3:0] slot_result[SLOTS],  // rows resolved
 
-    // a loaded B row takes the B store first
-    input logic arrive_b,
+    // a row loaded in the next cycle takes its store first
+    input logic next_a,
+    input logic next_b,
 
-    // producer row, data in the same cycle
+    // result rows leaving the resolve pipe in this cycle
+    input logic [             1:0] res_row_valid,
+    input logic [SLOT_ID_BITS-1:0] res_row_slot,
+    input logic [             3:0] res_row_index[2],
+
+    // producer row read from the result store or taken from the resolve pipe, data in the next
+    // cycle
+    output logic read_en,
+    output logic stream,
+    output logic [SLOT_ID_BITS-1:0] read_src,
+    output logic [3:0] read_row,
+    input logic read_ok,  // the drain does not use the port
     input logic [msl_pkg::CTX_BANKS-1:0][WORD_BITS-1:0] read_data,
 
+    // write into the consumer's rows
     output logic [SLOT_ID_BITS-1:0] dst,
     output logic [SLOT_ID_BITS-1:0] src,
     output logic                    to_a,
@@ -40,16 +53,27 @@ module msl_mmul_copy #(
 
   typedef logic [SLOT_ID_BITS-1:0] slot_t;
 
-  logic  active;
-  logic  pick;
+  logic active;
+  slot_t active_dst;
+  slot_t active_src;
+  logic active_a;
+  logic active_b;
+  logic [3:0] active_row;
+  logic active_last;
+  logic pick;
   slot_t pick_dst;
   slot_t pick_src;
-  logic  pick_a;
-  logic  pick_b;
-  logic  stall;
+  logic pick_a;
+  logic pick_b;
+  logic resolving;
+  logic take;
+  logic stall;
 
-  // A copy starts with the producer's first resolved row and follows the resolve pipe row by
-  // row. Both operands of a square come from one producer and are copied together.
+  // PICK
+  // A copy starts as the producer's first row is resolved and follows the resolve pipe row by
+  // row. Both operands of a square come from one producer and are copied together. The
+  // consumer whose last row is being written is passed over, because its done bit is set only
+  // at the end of this cycle.
   always_comb begin
     pick = 1'b0;
     pick_dst = '0;
@@ -59,9 +83,12 @@ module msl_mmul_copy #(
     for (int slot = SLOTS - 1; slot >= 0; slot--) begin
       logic want_a;
       logic want_b;
-      want_a = slot_a_fwd[slot] && !slot_a_done[slot] && (slot_result[slot_a_src[slot]] != '0);
-      want_b = slot_b_fwd[slot] && !slot_b_done[slot] && (slot_result[slot_b_src[slot]] != '0);
-      if ((slot_state[slot] == SLOT_LOAD) && (want_a || want_b)) begin
+      want_a = slot_a_fwd[slot] && !slot_a_done[slot] && ((slot_result[slot_a_src[slot]] != '0)
+          || (res_row_valid[0] && (res_row_slot == slot_a_src[slot]) && (res_row_index[0] == '0)));
+      want_b = slot_b_fwd[slot] && !slot_b_done[slot] && ((slot_result[slot_b_src[slot]] != '0)
+          || (res_row_valid[0] && (res_row_slot == slot_b_src[slot]) && (res_row_index[0] == '0)));
+      if ((slot_state[slot] == SLOT_LOAD) && (want_a || want_b)
+          && !(write && last && (dst == slot_t'(slot)))) begin
         pick = 1'b1;
         pick_dst = slot_t'(slot);
         pick_src = want_a ? slot_a_src[slot] : slot_b_src[slot];
@@ -69,35 +96,73 @@ module msl_mmul_copy #(
         pick_b = want_b && (!want_a || (slot_b_src[slot] == slot_a_src[slot]));
       end
     end
-    last = (row == slot_rows[dst] - 4'd1);
-    guard_row = (row == slot_cmd[dst].words[6:3]);
-    guard_bit = read_data[slot_cmd[dst].words[2:0]][0];
-    stall = (arrive_b && to_b) || ((row >= slot_result[src])
-        && (slot_state[src] != SLOT_DONE) && (slot_state[src] != SLOT_HOLD));
-    write = active && !stall;
+  end
+
+  // READ
+  // A row that leaves the resolve pipe in this cycle is taken from there. Otherwise the read
+  // waits for an unresolved row and for the drain. Both wait for a loaded row that will take the
+  // store in the cycle of the write.
+  always_comb begin
+    active_last = (active_row == slot_rows[active_dst] - 4'd1);
+    resolving = res_row_valid[active_row[0]] && (res_row_slot == active_src)
+        && (res_row_index[active_row[0]] == active_row);
+    stall = (next_a && active_a) || (next_b && active_b) || (!resolving && (!read_ok
+        || ((active_row >= slot_result[active_src])
+            && (slot_state[active_src] != SLOT_DONE) && (slot_state[active_src] != SLOT_HOLD))));
+    take = active && !stall;
+    read_en = take && !resolving;
+    stream = take && resolving;
+    read_src = active_src;
+    read_row = active_row;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      active <= 1'b0;
-      dst    <= '0;
-      src    <= '0;
-      to_a   <= 1'b0;
-      to_b   <= 1'b0;
-      row    <= '0;
+      active     <= 1'b0;
+      active_dst <= '0;
+      active_src <= '0;
+      active_a   <= 1'b0;
+      active_b   <= 1'b0;
+      active_row <= '0;
     end else if (active) begin
-      if (!stall) begin
-        row <= row + 4'd1;
-        if (last) active <= 1'b0;
+      if (take) begin
+        active_row <= active_row + 4'd1;
+        if (active_last) active <= 1'b0;
       end
     end else if (pick) begin
-      active <= 1'b1;
-      dst    <= pick_dst;
-      src    <= pick_src;
-      to_a   <= pick_a;
-      to_b   <= pick_b;
-      row    <= '0;
+      active     <= 1'b1;
+      active_dst <= pick_dst;
+      active_src <= pick_src;
+      active_a   <= pick_a;
+      active_b   <= pick_b;
+      active_row <= '0;
     end
+  end
+
+  // WRITE
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      write <= 1'b0;
+      dst   <= '0;
+      src   <= '0;
+      to_a  <= 1'b0;
+      to_b  <= 1'b0;
+      row   <= '0;
+      last  <= 1'b0;
+    end else begin
+      write <= take;
+      dst   <= active_dst;
+      src   <= active_src;
+      to_a  <= active_a;
+      to_b  <= active_b;
+      row   <= active_row;
+      last  <= active_last;
+    end
+  end
+
+  always_comb begin
+    guard_row = (row == slot_cmd[dst].words[6:3]);
+    guard_bit = read_data[slot_cmd[dst].words[2:0]][0];
   end
 
 endmodule

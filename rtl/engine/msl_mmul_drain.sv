@@ -13,7 +13,8 @@ module msl_mmul_drain #(
     input  logic              [SLOT_ID_BITS-1:0] start_slot,
     input  msl_pkg::mul_cmd_t                    start_cmd,
 
-    // result row read, data in the same cycle
+    // result row read, data in the next cycle
+    output logic                                         read_en,
     output logic [      SLOT_ID_BITS-1:0]                read_slot,
     output logic [                   3:0]                read_row,
     input  logic [msl_pkg::CTX_BANKS-1:0][WORD_BITS-1:0] read_data,
@@ -43,69 +44,106 @@ module msl_mmul_drain #(
 
   localparam int unsigned ROW = CTX_BANKS;
 
-  logic                                       active_q;
-  logic                                       out_valid_q;
-  logic     [SLOT_ID_BITS-1:0]                slot_q;
-  mul_cmd_t                                   cmd_q;
-  logic     [             3:0]                next_row_q;
-  logic     [             3:0]                out_row_q;
-  logic     [             3:0]                rows;
-  logic     [   CTX_BANKS-1:0][WORD_BITS-1:0] data_q;
-  logic                                       to_ram;
-  logic                                       consumed;
-  logic                                       out_last;
-  logic                                       more_rows;
-  logic                                       load_row;
+  typedef logic [CTX_BANKS-1:0][WORD_BITS-1:0] row_t;
+
+  logic                        active_q;
+  logic     [SLOT_ID_BITS-1:0] slot_q;
+  mul_cmd_t                    cmd_q;
+  logic     [             3:0] next_row_q;
+  logic     [             3:0] rows;
+  logic                        to_ram;
+  logic                        consumed;
+  logic                        out_last;
+  logic                        start;
+  logic                        fetch;
+  logic     [             1:0] held;
+
+  // rows read and not yet consumed: the output register, one spare and the read in flight
+  logic                        out_valid_q;
+  logic     [             3:0] out_row_q;
+  row_t                        data_q;
+  logic                        spare_valid_q;
+  logic     [             3:0] spare_row_q;
+  row_t                        spare_q;
+  logic                        flight_q;
+  logic     [             3:0] flight_row_q;
 
   assign rows        = 4'((cmd_q.words + 7'd8) >> 3);
   assign to_ram      = (cmd_q.op == MUL_AB);
   assign out_last    = (out_row_q == rows - 4'd1);
   assign consumed    = out_valid_q && (to_ram ? wr_gnt : fwd_ready);
-  assign more_rows   = active_q && (next_row_q != rows);
-  assign load_row    = more_rows && (!out_valid_q || consumed);
   assign start_ready = !active_q;
+  assign start       = start_valid && start_ready;
 
-  // the first row is read while the product is taken, so the first write goes out a cycle sooner
-  assign read_slot   = active_q ? slot_q : start_slot;
-  assign read_row    = active_q ? next_row_q : '0;
+  // a row is read only when the output register or the spare can take it in the next cycle
+  always_comb begin
+    held  = 2'(out_valid_q) + 2'(spare_valid_q) + 2'(flight_q) - 2'(consumed);
+    fetch = active_q && (next_row_q != rows) && (held < 2'd2);
+  end
+
+  // the first row is read while the product is taken
+  assign read_en   = start || fetch;
+  assign read_slot = active_q ? slot_q : start_slot;
+  assign read_row  = active_q ? next_row_q : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      active_q    <= 1'b0;
-      out_valid_q <= 1'b0;
-      slot_q      <= '0;
-      cmd_q       <= '0;
-      next_row_q  <= '0;
-      out_row_q   <= '0;
-      data_q      <= '0;
-      wb_valid    <= 1'b0;
-      wb_tag      <= '0;
-      done_valid  <= 1'b0;
-      done_slot   <= '0;
+      active_q      <= 1'b0;
+      slot_q        <= '0;
+      cmd_q         <= '0;
+      next_row_q    <= '0;
+      out_valid_q   <= 1'b0;
+      out_row_q     <= '0;
+      data_q        <= '0;
+      spare_valid_q <= 1'b0;
+      spare_row_q   <= '0;
+      spare_q       <= '0;
+      flight_q      <= 1'b0;
+      flight_row_q  <= '0;
+      wb_valid      <= 1'b0;
+      wb_tag        <= '0;
+      done_valid    <= 1'b0;
+      done_slot     <= '0;
     end else begin
       wb_valid   <= consumed && out_last && to_ram;
       wb_tag     <= cmd_q.tag;
       done_valid <= consumed && out_last;
       done_slot  <= slot_q;
 
-      if (start_valid && start_ready) begin
-        active_q    <= 1'b1;
-        slot_q      <= start_slot;
-        cmd_q       <= start_cmd;
-        out_valid_q <= 1'b1;
-        out_row_q   <= '0;
-        data_q      <= read_data;
-        next_row_q  <= 4'd1;
+      if (start) begin
+        active_q   <= 1'b1;
+        slot_q     <= start_slot;
+        cmd_q      <= start_cmd;
+        next_row_q <= 4'd1;
       end else begin
         if (consumed && out_last) active_q <= 1'b0;
-        if (load_row) begin
-          out_valid_q <= 1'b1;
-          out_row_q   <= next_row_q;
-          data_q      <= read_data;
-          next_row_q  <= next_row_q + 4'd1;
-        end else if (consumed) begin
-          out_valid_q <= 1'b0;
+        if (fetch) next_row_q <= next_row_q + 4'd1;
+      end
+      flight_q     <= read_en;
+      flight_row_q <= read_row;
+
+      // rows leave in order: output register, then spare, then the row in flight
+      if (!out_valid_q || consumed) begin
+        if (spare_valid_q) begin
+          out_valid_q   <= 1'b1;
+          out_row_q     <= spare_row_q;
+          data_q        <= spare_q;
+          spare_valid_q <= flight_q;
+          if (flight_q) begin
+            spare_row_q <= flight_row_q;
+            spare_q     <= read_data;
+          end
+        end else begin
+          out_valid_q <= flight_q;
+          if (flight_q) begin
+            out_row_q <= flight_row_q;
+            data_q    <= read_data;
+          end
         end
+      end else if (flight_q) begin
+        spare_valid_q <= 1'b1;
+        spare_row_q   <= flight_row_q;
+        spare_q       <= read_data;
       end
     end
   end

@@ -29,6 +29,8 @@ module msl_mmul_load #(
     output logic          [             1:0] arrive_target,
     output logic          [SLOT_ID_BITS-1:0] arrive_slot,
     output logic          [             3:0] arrive_row,
+    output logic                             next_write,     // arrive_write of the next cycle
+    output logic          [             1:0] next_target,
     output logic                             rel_valid,
     output msl_pkg::tag_t                    rel_tag,
     output logic                             busy
@@ -194,6 +196,8 @@ module msl_mmul_load #(
   assign arrive_target = flight_q[LATENCY-1].target;
   assign arrive_slot   = flight_q[LATENCY-1].slot;
   assign arrive_row    = flight_q[LATENCY-1].row;
+  assign next_write    = flight_q[LATENCY-2].write;
+  assign next_target   = flight_q[LATENCY-2].target;
   assign rel_valid     = flight_q[LATENCY-1].valid && flight_q[LATENCY-1].last;
   assign rel_tag       = flight_q[LATENCY-1].tag;
 

@@ -1,4 +1,4 @@
-// Operand and result rows of every slot: A and result rows in flops, B rows in RAM
+// Operand and result rows of every slot in RAM, each row with a valid bit
 module msl_mmul_store #(
     parameter int unsigned WORD_BITS    = 64,
     parameter int unsigned SMALL_SLOTS  = 12,
@@ -22,30 +22,38 @@ module msl_mmul_store #(
     input logic [                   3:0]                arrive_row,
     input logic [msl_pkg::CTX_BANKS-1:0][WORD_BITS-1:0] arrive_data,
 
-    // producer rows copied into a consumer, read in the same cycle
-    input  logic                                         copy_write,
-    input  logic                                         copy_to_a,
-    input  logic                                         copy_to_b,
-    input  logic [      SLOT_ID_BITS-1:0]                copy_dst,
-    input  logic [      SLOT_ID_BITS-1:0]                copy_src,
-    input  logic [                   3:0]                copy_row,
+    // producer rows read for a copy, data in the next cycle
+    input logic copy_read_en,
+    input logic copy_stream,  // row from the resolve pipe
+    input logic [SLOT_ID_BITS-1:0] copy_read_src,
+    input logic [3:0] copy_read_row,
+    output logic copy_read_ok,
     output logic [msl_pkg::CTX_BANKS-1:0][WORD_BITS-1:0] copy_data,
 
-    // result rows from the resolve pipe
+    // the same rows written into a consumer in the next cycle
+    input logic                    copy_write,
+    input logic                    copy_to_a,
+    input logic                    copy_to_b,
+    input logic [SLOT_ID_BITS-1:0] copy_dst,
+    input logic [             3:0] copy_row,
+
+    // result rows from the resolve pipe, one of each parity per cycle
     input logic [                   1:0]                res_row_valid,
     input logic [      SLOT_ID_BITS-1:0]                res_row_slot,
     input logic [                   3:0]                res_row_index[2],
     input logic [msl_pkg::CTX_BANKS-1:0][WORD_BITS-1:0] res_row_data [2],
 
-    // a_{i+1} for the quotient path, in the same cycle
-    input  logic [SLOT_ID_BITS-1:0] quot_slot,
-    input  logic [             6:0] quot_index,
+    // a_{i+1} for the quotient path, word two cycles after the request
+    input  logic                    quot_read_en,
+    input  logic [SLOT_ID_BITS-1:0] quot_read_slot,
+    input  logic [             6:0] quot_read_index,
     output logic [   WORD_BITS-1:0] quot_word,
 
     // a_0 of every slot for the preparation passes
     output logic [WORD_BITS-1:0] a_low[SMALL_SLOTS+LARGE_SLOTS],
 
-    // result rows toward the drain, in the same cycle
+    // result rows toward the drain, data in the next cycle
+    input  logic                                         drain_read_en,
     input  logic [      SLOT_ID_BITS-1:0]                drain_slot,
     input  logic [                   3:0]                drain_row,
     output logic [msl_pkg::CTX_BANKS-1:0][WORD_BITS-1:0] drain_data,
@@ -65,10 +73,16 @@ module msl_mmul_store #(
   localparam int unsigned SLOTS = SMALL_SLOTS + LARGE_SLOTS;
   localparam int unsigned ROWS = SMALL_SLOTS * ROWS_SMALL + LARGE_SLOTS * ROWS_LARGE;
   localparam int unsigned ROW_BITS = $clog2(ROWS);
+  localparam int unsigned RESULT_SMALL = (ROWS_SMALL + 1) / 2;  // result rows of one parity
+  localparam int unsigned RESULT_LARGE = (ROWS_LARGE + 1) / 2;
+  localparam int unsigned RESULT_ROWS = SMALL_SLOTS * RESULT_SMALL + LARGE_SLOTS * RESULT_LARGE;
+  localparam int unsigned RESULT_BITS = $clog2(RESULT_ROWS);
 
   typedef logic [CTX_BANKS-1:0][WORD_BITS-1:0] row_t;
+  typedef logic [WORD_BITS-1:0] word_t;
   typedef logic [SLOT_ID_BITS-1:0] slot_t;
   typedef logic [ROW_BITS-1:0] op_row_t;
+  typedef logic [RESULT_BITS-1:0] result_row_t;
 
   function automatic op_row_t op_base(input slot_t slot);
     return op_row_t'(slot_base(int'(slot), SMALL_SLOTS, ROWS_SMALL, ROWS_LARGE));
@@ -78,45 +92,157 @@ module msl_mmul_store #(
     return op_row_t'(slot_span(int'(slot), SMALL_SLOTS, ROWS_SMALL, ROWS_LARGE));
   endfunction
 
-  row_t op_a_q[ROWS];
+  function automatic result_row_t result_base(input slot_t slot);
+    return result_row_t'(slot_base(int'(slot), SMALL_SLOTS, RESULT_SMALL, RESULT_LARGE));
+  endfunction
+
+  function automatic result_row_t result_span(input slot_t slot);
+    return result_row_t'(slot_span(int'(slot), SMALL_SLOTS, RESULT_SMALL, RESULT_LARGE));
+  endfunction
+
+  logic [2:0] scrub_parts;
 
   // ===========================================================================
-  // A AND RESULT ROWS
+  // LOW WORDS
   // ===========================================================================
-  // the four writers never meet on a row: each serves a slot in a different state
+  // a_0 of a slot's own operand, replaced by word 0 of its result once that row is resolved
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      for (int unsigned row = 0; row < ROWS; row++) begin
-        op_a_q[row] <= '0;
-      end
+      for (int unsigned slot = 0; slot < SLOTS; slot++) a_low[slot] <= '0;
     end else begin
-      if (arrive_a) op_a_q[op_base(arrive_slot)+op_row_t'(arrive_row)] <= arrive_data;
-      if (copy_write && copy_to_a) op_a_q[op_base(copy_dst)+op_row_t'(copy_row)] <= copy_data;
-      for (int unsigned half = 0; half < 2; half++) begin
-        if (res_row_valid[half]) begin
-          op_a_q[op_base(res_row_slot)+op_row_t'(res_row_index[half])] <= res_row_data[half];
-        end
-      end
+      if (arrive_a && (arrive_row == '0)) a_low[arrive_slot] <= arrive_data[0];
+      if (copy_write && copy_to_a && (copy_row == '0)) a_low[copy_dst] <= copy_data[0];
+      if (res_row_valid[0] && (res_row_index[0] == '0)) a_low[res_row_slot] <= res_row_data[0][0];
     end
   end
 
+  // ===========================================================================
+  // A ROWS
+  // ===========================================================================
+  // Loads and copies write the A rows, and the quotient path reads one word of them. A copy
+  // never meets a loaded row, because it is not read while a load will arrive.
+  logic          a_write;
+  op_row_t       a_write_row;
+  row_t          a_write_data;
+  logic          quot_en_q;
+  op_row_t       quot_row_q;
+  logic    [2:0] quot_index_q;
+  logic    [2:0] quot_word_q;
+  row_t          a_read_data;
+
   always_comb begin
-    copy_data  = op_a_q[op_base(copy_src)+op_row_t'(copy_row)];
-    quot_word  = op_a_q[op_base(quot_slot)+op_row_t'(quot_index[6:3])][quot_index[2:0]];
-    drain_data = op_a_q[op_base(drain_slot)+op_row_t'(drain_row)];
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      a_low[slot] = op_a_q[op_base(slot_t'(slot))][0];
+    a_write = arrive_a || (copy_write && copy_to_a);
+    a_write_row = arrive_a ? op_base(arrive_slot) + op_row_t'(arrive_row) :
+        op_base(copy_dst) + op_row_t'(copy_row);
+    a_write_data = arrive_a ? arrive_data : copy_data;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      quot_en_q    <= 1'b0;
+      quot_row_q   <= '0;
+      quot_index_q <= '0;
+      quot_word_q  <= '0;
+    end else begin
+      quot_en_q    <= quot_read_en;
+      quot_row_q   <= op_base(quot_read_slot) + op_row_t'(quot_read_index[6:3]);
+      quot_index_q <= quot_read_index[2:0];
+      quot_word_q  <= quot_index_q;
     end
   end
+
+  msl_mmul_rows #(
+      .ROWS (ROWS),
+      .WIDTH(CTX_BANKS * WORD_BITS)
+  ) u_a_rows (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (clear),
+      .invalidate      (invalidate),
+      .invalidate_first(op_base(invalidate_slot)),
+      .invalidate_rows (op_span(invalidate_slot)),
+      .rd_en           (quot_en_q),
+      .rd_addr         (quot_row_q),
+      .rd_data         (a_read_data),
+      .wr_en           (a_write),
+      .wr_addr         (a_write_row),
+      .wr_data         (a_write_data),
+      .scrub_busy      (scrub_parts[0])
+  );
+
+  assign quot_word = a_read_data[quot_word_q];
+
+  // ===========================================================================
+  // RESULT ROWS
+  // ===========================================================================
+  // Even and odd rows sit in two RAMs, so the resolve pipe can write two rows in one cycle. The
+  // drain takes the read port of its parity first, and a copy waits for it. A copy of the row
+  // being written takes it from the resolve pipe instead.
+  logic copy_parity_q;
+  logic drain_parity_q;
+  row_t result_data    [2];
+  logic stream_q;
+  row_t stream_data_q;
+
+  assign copy_read_ok = !(drain_read_en && (drain_row[0] == copy_read_row[0]));
+
+  for (genvar parity = 0; parity < 2; parity++) begin : g_result
+    logic        read_en;
+    result_row_t read_row;
+    logic        drain_here;
+
+    always_comb begin
+      drain_here = drain_read_en && (drain_row[0] == 1'(parity));
+      read_en = drain_here || (copy_read_en && (copy_read_row[0] == 1'(parity)));
+      read_row = drain_here ? result_base(drain_slot) + result_row_t'(drain_row[3:1]) :
+          result_base(copy_read_src) + result_row_t'(copy_read_row[3:1]);
+    end
+
+    msl_mmul_rows #(
+        .ROWS (RESULT_ROWS),
+        .WIDTH(CTX_BANKS * WORD_BITS)
+    ) u_rows (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .clear           (clear),
+        .invalidate      (invalidate),
+        .invalidate_first(result_base(invalidate_slot)),
+        .invalidate_rows (result_span(invalidate_slot)),
+        .rd_en           (read_en),
+        .rd_addr         (read_row),
+        .rd_data         (result_data[parity]),
+        .wr_en           (res_row_valid[parity]),
+        .wr_addr         (result_base(res_row_slot) + result_row_t'(res_row_index[parity][3:1])),
+        .wr_data         (res_row_data[parity]),
+        .scrub_busy      (scrub_parts[1+parity])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      copy_parity_q  <= 1'b0;
+      drain_parity_q <= 1'b0;
+      stream_q       <= 1'b0;
+      stream_data_q  <= '0;
+    end else begin
+      stream_q <= copy_stream;
+      if (copy_stream) stream_data_q <= res_row_data[copy_read_row[0]];
+      if (copy_read_en) copy_parity_q <= copy_read_row[0];
+      if (drain_read_en) drain_parity_q <= drain_row[0];
+    end
+  end
+
+  assign copy_data  = stream_q ? stream_data_q : result_data[copy_parity_q];
+  assign drain_data = result_data[drain_parity_q];
 
   // ===========================================================================
   // B ROWS
   // ===========================================================================
-  // B rows are written by loads and copies, and read two cycles ahead of the lanes. A copy that
-  // meets a loaded row waits a cycle, because the loaded row cannot.
+  // B rows are written by loads and copies, and read two cycles ahead of the lanes
   logic    b_write;
   op_row_t b_write_row;
   row_t    b_write_data;
+  logic    b_scrub_busy;
 
   always_comb begin
     b_write = arrive_b || (copy_write && copy_to_b);
@@ -141,7 +267,9 @@ module msl_mmul_store #(
       .wr_en           (b_write),
       .wr_addr         (b_write_row),
       .wr_data         (b_write_data),
-      .scrub_busy      (scrub_busy)
+      .scrub_busy      (b_scrub_busy)
   );
+
+  assign scrub_busy = (scrub_parts != '0) || b_scrub_busy;
 
 endmodule

@@ -780,12 +780,24 @@ module tb_mmul;
 
   function automatic int nonzero_registers();
     int count = 0;
-    for (int row = 0; row < $size(dut.u_store.op_a_q); row++) begin
-      if (dut.u_store.op_a_q[row] != '0) count++;
+    for (int row = 0; row < $size(dut.u_store.u_b_rows.valid_q); row++) begin
+      if (dut.u_store.u_a_rows.u_ram.g_model.storage[row] != '0) count++;
+      if (dut.u_store.u_a_rows.valid_q[row]) count++;
       if (dut.u_store.u_b_rows.u_ram.g_model.storage[row] != '0) count++;
       if (dut.u_store.u_b_rows.valid_q[row]) count++;
     end
+    for (int row = 0; row < $size(dut.u_store.g_result[0].u_rows.valid_q); row++) begin
+      if (dut.u_store.g_result[0].u_rows.u_ram.g_model.storage[row] != '0) count++;
+      if (dut.u_store.g_result[0].u_rows.valid_q[row]) count++;
+      if (dut.u_store.g_result[1].u_rows.u_ram.g_model.storage[row] != '0) count++;
+      if (dut.u_store.g_result[1].u_rows.valid_q[row]) count++;
+    end
+    if (dut.u_store.u_a_rows.u_ram.rd_data != '0) count++;
     if (dut.u_store.u_b_rows.u_ram.rd_data != '0) count++;
+    if (dut.u_store.g_result[0].u_rows.u_ram.rd_data != '0) count++;
+    if (dut.u_store.g_result[1].u_rows.u_ram.rd_data != '0) count++;
+    foreach (dut.a_low[slot]) if (dut.a_low[slot] != '0) count++;
+    if (dut.u_store.stream_data_q != '0) count++;
     if ((dut.u_issue.issue_a_q != '0) || (dut.u_issue.issue_m_q != '0) || (dut.u_issue.select_n_row_q != '0))
       count++;
     for (int row = 0; row < $size(dut.cache_q); row++) if (dut.cache_q[row] != '0) count++;
