@@ -48,29 +48,7 @@ module msl_mmul #(
   typedef logic [ACC_ROW_BITS-1:0] acc_row_t;
   typedef logic [BANK_BITS-1:0] bank_t;
 
-  // per-beat information carried beside the lanes
-  typedef struct packed {
-    logic valid;
-    slot_t slot;
-    logic [6:0] beat;
-    logic first;
-    logic last;
-    logic last_iter;
-    logic quot_trigger;
-    logic quot_word;  // window word holding t_0 of the next frame, minus one
-    logic [6:0] iter;
-    words_t words;
-    bank_t bank;
-    acc_row_t row;
-    acc_row_t row_next;
-    logic [BANK_BITS:0] guard_word;
-    word_t a_word;
-    logic b_guard;
-    logic a_guard;
-    logic [HALF-1:0][WORD_BITS-1:0] b_words;
-    logic [HALF-1:0][WORD_BITS-1:0] n_words;
-    logic mod_entry;
-  } beat_t;
+  typedef msl_mmul_beat#(WORD_BITS, HALF, SLOT_ID_BITS, BANK_BITS, ACC_ROW_BITS)::beat_t beat_t;
 
   function automatic acc_row_t acc_base(input slot_t slot);
     return acc_row_t'(slot_base(int'(slot), SMALL_SLOTS, ACC_ROWS_SMALL, ACC_ROWS_LARGE));
@@ -604,8 +582,7 @@ module msl_mmul #(
       .BANK_BITS   (BANK_BITS),
       .ROWS_SMALL  (ACC_ROWS_SMALL),
       .ROWS_LARGE  (ACC_ROWS_LARGE),
-      .CACHE_ROWS  (CACHE_ROWS),
-      .BEAT_BITS   ($bits(beat_t))
+      .CACHE_ROWS  (CACHE_ROWS)
   ) u_issue (
       .clk             (clk),
       .rst_n           (rst_n),

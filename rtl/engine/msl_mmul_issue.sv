@@ -1,16 +1,17 @@
 // Beat issue: slot pick, B and modulus row addresses, and the lane operands of each beat
-module msl_mmul_issue #(
-    parameter int unsigned WORD_BITS    = 64,
-    parameter int unsigned LANES        = 8,
-    parameter int unsigned SMALL_SLOTS  = 12,
-    parameter int unsigned LARGE_SLOTS  = 2,
+module msl_mmul_issue
+  import msl_mmul_pkg::*;
+#(
+    parameter int unsigned WORD_BITS = 64,
+    parameter int unsigned LANES = 8,
+    parameter int unsigned SMALL_SLOTS = 12,
+    parameter int unsigned LARGE_SLOTS = 2,
     parameter int unsigned SLOT_ID_BITS = 4,
     parameter int unsigned ACC_ROW_BITS = 7,
-    parameter int unsigned BANK_BITS    = 3,
-    parameter int unsigned ROWS_SMALL   = 3,   // accumulator rows of a small slot
-    parameter int unsigned ROWS_LARGE   = 11,
-    parameter int unsigned CACHE_ROWS   = 8,
-    parameter int unsigned BEAT_BITS    = 1    // width of the top's beat record
+    parameter int unsigned BANK_BITS = 3,
+    parameter int unsigned ROWS_SMALL = 3,  // accumulator rows of a small slot
+    parameter int unsigned ROWS_LARGE = 11,
+    parameter int unsigned CACHE_ROWS = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -81,11 +82,10 @@ module msl_mmul_issue #(
     // lane operands of the beat at the select stage
     output logic [WORD_BITS-1:0] issue_a,
     output logic [WORD_BITS-1:0] issue_m,
-    output logic [BEAT_BITS-1:0] issue_info
+    output msl_mmul_beat#(WORD_BITS, LANES / 2, SLOT_ID_BITS, BANK_BITS, ACC_ROW_BITS)::beat_t issue_info
 );
 
   import msl_pkg::*;
-  import msl_mmul_pkg::*;
 
   localparam int unsigned HALF = LANES / 2;
   localparam int unsigned HALF_SHIFT = $clog2(HALF);
@@ -97,30 +97,7 @@ module msl_mmul_issue #(
   typedef logic [SLOT_ID_BITS-1:0] slot_t;
   typedef logic [ACC_ROW_BITS-1:0] acc_row_t;
   typedef logic [BANK_BITS-1:0] bank_t;
-
-  // the same record as the top's, which checks the width
-  typedef struct packed {
-    logic valid;
-    slot_t slot;
-    logic [6:0] beat;
-    logic first;
-    logic last;
-    logic last_iter;
-    logic quot_trigger;
-    logic quot_word;
-    logic [6:0] iter;
-    words_t words;
-    bank_t bank;
-    acc_row_t row;
-    acc_row_t row_next;
-    logic [BANK_BITS:0] guard_word;
-    word_t a_word;
-    logic b_guard;
-    logic a_guard;
-    logic [HALF-1:0][WORD_BITS-1:0] b_words;
-    logic [HALF-1:0][WORD_BITS-1:0] n_words;
-    logic mod_entry;
-  } beat_t;
+  typedef msl_mmul_beat#(WORD_BITS, HALF, SLOT_ID_BITS, BANK_BITS, ACC_ROW_BITS)::beat_t beat_t;
 
   typedef struct packed {
     logic       valid;

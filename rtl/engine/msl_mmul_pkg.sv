@@ -38,4 +38,39 @@ package msl_mmul_pkg;
     return (slot < small_slots) ? small_span : large_span;
   endfunction
 
+  // Record of a beat carried beside the lanes. A class holds it because a package cannot take
+  // parameters, and only its type is used.
+  /* verilator lint_off DECLFILENAME */
+  virtual class msl_mmul_beat #(
+      parameter int unsigned WORD_BITS    = 64,
+      parameter int unsigned HALF         = 4,
+      parameter int unsigned SLOT_ID_BITS = 4,
+      parameter int unsigned BANK_BITS    = 3,
+      parameter int unsigned ACC_ROW_BITS = 7
+  );
+    typedef struct packed {
+      logic valid;
+      logic [SLOT_ID_BITS-1:0] slot;
+      logic [6:0] beat;
+      logic first;
+      logic last;
+      logic last_iter;
+      logic quot_trigger;
+      logic quot_word;  // window word holding t_0 of the next frame, minus one
+      logic [6:0] iter;
+      msl_pkg::words_t words;
+      logic [BANK_BITS-1:0] bank;
+      logic [ACC_ROW_BITS-1:0] row;
+      logic [ACC_ROW_BITS-1:0] row_next;
+      logic [BANK_BITS:0] guard_word;
+      logic [WORD_BITS-1:0] a_word;
+      logic b_guard;
+      logic a_guard;
+      logic [HALF-1:0][WORD_BITS-1:0] b_words;
+      logic [HALF-1:0][WORD_BITS-1:0] n_words;
+      logic mod_entry;
+    } beat_t;
+  endclass
+  /* verilator lint_on DECLFILENAME */
+
 endpackage
