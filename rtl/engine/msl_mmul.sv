@@ -477,6 +477,8 @@ module msl_mmul #(
   quot_tag_t quot_tag_q[     2];
   word_t     t0_terms  [     5];
   word_t     t0_pair   [     2];
+  word_t     a_times_c;
+  word_t     a_word_q;
 
   assign quot_trigger = win_valid && win_info.quot_trigger;
   assign quot_slot = win_info.slot;
@@ -504,15 +506,14 @@ module msl_mmul #(
   msl_mmul_quot #(
       .WORD_BITS(WORD_BITS)
   ) u_quot (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .clear   (clear_all),
-      .t0_sum  (t0_pair[0]),
-      .t0_carry(t0_pair[1]),
-      .op_a    (quot_a_word),
-      .op_c    (slot_c[quot_slot]),
-      .n_prime (n_prime_q[slot_mod[quot_slot]]),
-      .quotient(quotient)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear_all),
+      .t0_sum   (t0_pair[0]),
+      .t0_carry (t0_pair[1]),
+      .n_prime  (n_prime_q[slot_mod[quot_slot]]),
+      .a_times_c(a_times_c),
+      .quotient (quotient)
   );
 
   always_ff @(posedge clk) begin
@@ -520,7 +521,7 @@ module msl_mmul #(
       quot_tag_q[0] <= '0;
       quot_tag_q[1] <= '0;
     end else begin
-      quot_tag_q[0] <= '{valid: quot_trigger, slot: quot_slot, a_word: quot_a_word};
+      quot_tag_q[0] <= '{valid: quot_trigger, slot: quot_slot, a_word: a_word_q};
       quot_tag_q[1] <= quot_tag_q[0];
     end
   end
@@ -684,11 +685,32 @@ module msl_mmul #(
     );
   end
 
-  // a_{i+1} is read from the A rows two cycles ahead of the quotient path
-  assign quot_read_en    = beat_q[2].valid && beat_q[2].quot_trigger;
-  assign quot_read_slot  = beat_q[2].slot;
-  assign quot_read_index = beat_q[2].iter + 7'd1;
+  // a_{i+1} is read from the A rows in the lane stages, for a * c and the slot's a register
+  assign quot_read_en    = beat_q[1].valid && beat_q[1].quot_trigger;
+  assign quot_read_slot  = beat_q[1].slot;
+  assign quot_read_index = beat_q[1].iter + 7'd1;
 
+  // A * C AHEAD OF THE QUOTIENT PATH
+  // a_{i+1} * c is formed from the accumulate stage on, so the quotient path's last stage adds
+  // one word to t_0 * n' instead of ten more digit products.
+  msl_mmul_low #(
+      .WORD_BITS(WORD_BITS)
+  ) u_a_times_c (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (clear_all),
+      .op_x   (quot_a_word),
+      .op_y   (slot_c[beat_q[3].slot]),
+      .product(a_times_c)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_all) begin
+      a_word_q <= '0;
+    end else begin
+      a_word_q <= quot_a_word;
+    end
+  end
 
   // ===========================================================================
   // ACCUMULATE

@@ -70,6 +70,12 @@ module msl_mmul_low #(
       .out_terms(pair)
   );
 
-  assign product = pair[0] + pair[1];
+  msl_mmul_add #(
+      .WIDTH(WORD_BITS)
+  ) u_add (
+      .in_x(pair[0]),
+      .in_y(pair[1]),
+      .sum (product)
+  );
 
 endmodule

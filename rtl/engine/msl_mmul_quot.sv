@@ -5,76 +5,90 @@ module msl_mmul_quot #(
     input  logic                 clk,
     input  logic                 rst_n,
     input  logic                 clear,
-    input  logic [WORD_BITS-1:0] t0_sum,    // t_0 in carry-save form
+    input  logic [WORD_BITS-1:0] t0_sum,     // t_0 in carry-save form
     input  logic [WORD_BITS-1:0] t0_carry,
-    input  logic [WORD_BITS-1:0] op_a,
-    input  logic [WORD_BITS-1:0] op_c,
     input  logic [WORD_BITS-1:0] n_prime,
-    output logic [WORD_BITS-1:0] quotient   // combinational, two cycles after the inputs
+    input  logic [WORD_BITS-1:0] a_times_c,  // one cycle after t_0
+    output logic [WORD_BITS-1:0] quotient    // combinational, two cycles after t_0
 );
 
   localparam int unsigned DIGIT_BITS = 16;
   localparam int unsigned DIGITS = WORD_BITS / DIGIT_BITS;
   localparam int unsigned PAIRS = DIGITS * (DIGITS + 1) / 2;  // digit pairs below the word
-  localparam int unsigned SOURCES = 3;
-  localparam int unsigned TERMS = SOURCES * PAIRS;
+  localparam int unsigned TOP_SHIFT = DIGITS - 1;  // largest digit shift below the word
+  localparam int unsigned EVEN_WORDS = TOP_SHIFT - (TOP_SHIFT & 1) + 1;
+  localparam int unsigned ODD_WORDS = (DIGITS > 1) ? TOP_SHIFT - (DIGITS & 1) + 1 : 0;
+  localparam int unsigned TERMS = EVEN_WORDS + ODD_WORDS + 1;
 
   typedef logic [WORD_BITS-1:0] word_t;
 
-  word_t                    left_q    [SOURCES];
-  word_t                    right_q   [SOURCES];
-  logic  [2*DIGIT_BITS-1:0] partial_q [  TERMS];
-  word_t                    placed    [  TERMS];
-  word_t                    pair_terms[      2];
+  word_t                    t0;
+  word_t                    t0_q;
+  word_t                    n_prime_q;
+  word_t                    a_times_c_q;
+  logic  [2*DIGIT_BITS-1:0] partial_q   [PAIRS];
+  word_t                    placed      [TERMS];
+  word_t                    pair_terms  [    2];
 
-  // STAGE 1: OPERANDS
+  // STAGE 1: t_0 RESOLVED
+  msl_mmul_add #(
+      .WIDTH(WORD_BITS)
+  ) u_t0_add (
+      .in_x(t0_sum),
+      .in_y(t0_carry),
+      .sum (t0)
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      for (int unsigned src = 0; src < SOURCES; src++) begin
-        left_q[src]  <= '0;
-        right_q[src] <= '0;
-      end
+      t0_q      <= '0;
+      n_prime_q <= '0;
     end else begin
-      left_q[0]  <= t0_sum;
-      right_q[0] <= n_prime;
-      left_q[1]  <= t0_carry;
-      right_q[1] <= n_prime;
-      left_q[2]  <= op_a;
-      right_q[2] <= op_c;
+      t0_q      <= t0;
+      n_prime_q <= n_prime;
     end
   end
 
   // STAGE 2: LOW-HALF DIGIT PRODUCTS
   always_ff @(posedge clk) begin
+    if (!rst_n || clear) a_times_c_q <= '0;
+    else a_times_c_q <= a_times_c;
+  end
+
+  always_ff @(posedge clk) begin
     int unsigned term;
     term = 0;
-    for (int unsigned src = 0; src < SOURCES; src++) begin
-      for (int unsigned u = 0; u < DIGITS; u++) begin
-        for (int unsigned v = 0; v < DIGITS - u; v++) begin
-          if (!rst_n || clear) begin
-            partial_q[term] <= '0;
-          end else begin
-            partial_q[term] <= left_q[src][u*DIGIT_BITS+:DIGIT_BITS]
-                * right_q[src][v*DIGIT_BITS+:DIGIT_BITS];
-          end
-          term = term + 1;
+    for (int unsigned u = 0; u < DIGITS; u++) begin
+      for (int unsigned v = 0; v < DIGITS - u; v++) begin
+        if (!rst_n || clear) begin
+          partial_q[term] <= '0;
+        end else begin
+          partial_q[term] <= t0_q[u*DIGIT_BITS+:DIGIT_BITS] * n_prime_q[v*DIGIT_BITS+:DIGIT_BITS];
         end
+        term = term + 1;
       end
     end
   end
 
-  // STAGE 3: REDUCTION AND CARRY PROPAGATION
+  // STAGE 3: REDUCTION WITH a * c AND PREFIX ADD
+  // Products two digits apart do not overlap, so they share a word, and the tree takes eight
+  // terms rather than eleven.
   always_comb begin
     int unsigned term;
+    for (int unsigned word = 0; word < TERMS; word++) placed[word] = '0;
     term = 0;
-    for (int unsigned src = 0; src < SOURCES; src++) begin
-      for (int unsigned u = 0; u < DIGITS; u++) begin
-        for (int unsigned v = 0; v < DIGITS - u; v++) begin
-          placed[term] = word_t'({{WORD_BITS{1'b0}}, partial_q[term]} << (DIGIT_BITS * (u + v)));
-          term = term + 1;
+    for (int unsigned u = 0; u < DIGITS; u++) begin
+      for (int unsigned v = 0; v < DIGITS - u; v++) begin
+        if (((u + v) & 1) == 0) begin
+          placed[u] = placed[u] | word_t'({{WORD_BITS{1'b0}}, partial_q[term]} << (DIGIT_BITS * (u + v)));
+        end else begin
+          placed[EVEN_WORDS+u] = placed[EVEN_WORDS+u]
+              | word_t'({{WORD_BITS{1'b0}}, partial_q[term]} << (DIGIT_BITS * (u + v)));
         end
+        term = term + 1;
       end
     end
+    placed[TERMS-1] = a_times_c_q;
   end
 
   msl_mmul_csa #(
@@ -86,6 +100,12 @@ module msl_mmul_quot #(
       .out_terms(pair_terms)
   );
 
-  assign quotient = pair_terms[0] + pair_terms[1];
+  msl_mmul_add #(
+      .WIDTH(WORD_BITS)
+  ) u_add (
+      .in_x(pair_terms[0]),
+      .in_y(pair_terms[1]),
+      .sum (quotient)
+  );
 
 endmodule
