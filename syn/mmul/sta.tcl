@@ -22,3 +22,24 @@ report_wns
 report_tns
 puts "register to register"
 report_checks -path_delay max -digits 1 -from [all_registers -clock_pins] -to [all_registers -data_pins]
+
+# Stage ends of the quotient loop in its shell, each register group timed on its own
+if {$top == "msl_mmul_quot_syn"} {
+  foreach {stage pattern} {
+    "quotient stage 1 (t0 resolved)" "u_quot.t0_q*"
+    "quotient stage 2 (t0 * n' digit products)" "u_quot.partial_q*"
+    "a * c digit products" "u_a_times_c.partial_q*"
+    "quotient stage 3 (reduction, add, select into the lane register)" "lane_m*"
+  } {
+    set ends {}
+    foreach pin [get_pins -of_objects [get_nets $pattern] -filter "direction == output"] {
+      lappend ends [get_pins "[get_full_name [get_cells -of_objects $pin]]/D"]
+    }
+    if {[llength $ends] == 0} {
+      puts "$stage: no registers found"
+      exit 1
+    }
+    puts "$stage, [llength $ends] registers"
+    report_checks -path_delay max -digits 1 -to $ends -format summary
+  }
+}
