@@ -817,6 +817,13 @@ module msl_mmul #(
         drain_pick_slot = slot_t'(slot);
       end
     end
+
+    // A product is taken in the cycle its last row is resolved when none waits, so the drain's
+    // read of its first row costs no cycle.
+    if (!drain_pick && res_done) begin
+      drain_pick = 1'b1;
+      drain_pick_slot = res_done_slot;
+    end
   end
 
   msl_mmul_drain #(

@@ -59,12 +59,17 @@ module msl_mmul_copy #(
   logic active_a;
   logic active_b;
   logic [3:0] active_row;
-  logic active_last;
   logic pick;
   slot_t pick_dst;
   slot_t pick_src;
   logic pick_a;
   logic pick_b;
+  slot_t row_dst;
+  slot_t row_src;
+  logic row_a;
+  logic row_b;
+  logic [3:0] row_index;
+  logic row_last;
   logic resolving;
   logic take;
   logic stall;
@@ -99,21 +104,28 @@ module msl_mmul_copy #(
   end
 
   // READ
-  // A row that leaves the resolve pipe in this cycle is taken from there. Otherwise the read
-  // waits for an unresolved row and for the drain. Both wait for a loaded row that will take the
-  // store in the cycle of the write.
+  // The row of this cycle is the next one of the copy under way, or row 0 of a copy picked now,
+  // so a copy of finished rows writes its first row a cycle after the pick. A row that leaves the
+  // resolve pipe in this cycle is taken from there. Otherwise the read waits for an unresolved
+  // row and for the drain. Both wait for a loaded row that will take the store in the cycle of
+  // the write.
   always_comb begin
-    active_last = (active_row == slot_rows[active_dst] - 4'd1);
-    resolving = res_row_valid[active_row[0]] && (res_row_slot == active_src)
-        && (res_row_index[active_row[0]] == active_row);
-    stall = (next_a && active_a) || (next_b && active_b) || (!resolving && (!read_ok
-        || ((active_row >= slot_result[active_src])
-            && (slot_state[active_src] != SLOT_DONE) && (slot_state[active_src] != SLOT_HOLD))));
-    take = active && !stall;
+    row_dst = active ? active_dst : pick_dst;
+    row_src = active ? active_src : pick_src;
+    row_a = active ? active_a : pick_a;
+    row_b = active ? active_b : pick_b;
+    row_index = active ? active_row : '0;
+    row_last = (row_index == slot_rows[row_dst] - 4'd1);
+    resolving = res_row_valid[row_index[0]] && (res_row_slot == row_src)
+        && (res_row_index[row_index[0]] == row_index);
+    stall = (next_a && row_a) || (next_b && row_b) || (!resolving && (!read_ok
+        || ((row_index >= slot_result[row_src])
+            && (slot_state[row_src] != SLOT_DONE) && (slot_state[row_src] != SLOT_HOLD))));
+    take = (active || pick) && !stall;
     read_en = take && !resolving;
     stream = take && resolving;
-    read_src = active_src;
-    read_row = active_row;
+    read_src = row_src;
+    read_row = row_index;
   end
 
   always_ff @(posedge clk) begin
@@ -127,15 +139,15 @@ module msl_mmul_copy #(
     end else if (active) begin
       if (take) begin
         active_row <= active_row + 4'd1;
-        if (active_last) active <= 1'b0;
+        if (row_last) active <= 1'b0;
       end
     end else if (pick) begin
-      active     <= 1'b1;
+      active     <= !(take && row_last);
       active_dst <= pick_dst;
       active_src <= pick_src;
       active_a   <= pick_a;
       active_b   <= pick_b;
-      active_row <= '0;
+      active_row <= take ? 4'd1 : 4'd0;
     end
   end
 
@@ -151,12 +163,12 @@ module msl_mmul_copy #(
       last  <= 1'b0;
     end else begin
       write <= take;
-      dst   <= active_dst;
-      src   <= active_src;
-      to_a  <= active_a;
-      to_b  <= active_b;
-      row   <= active_row;
-      last  <= active_last;
+      dst   <= row_dst;
+      src   <= row_src;
+      to_a  <= row_a;
+      to_b  <= row_b;
+      row   <= row_index;
+      last  <= row_last;
     end
   end
 

@@ -72,7 +72,7 @@ module msl_mmul_drain #(
   assign to_ram      = (cmd_q.op == MUL_AB);
   assign out_last    = (out_row_q == rows - 4'd1);
   assign consumed    = out_valid_q && (to_ram ? wr_gnt : fwd_ready);
-  assign start_ready = !active_q;
+  assign start_ready = !active_q || (consumed && out_last);
   assign start       = start_valid && start_ready;
 
   // a row is read only when the output register or the spare can take it in the next cycle
@@ -81,10 +81,11 @@ module msl_mmul_drain #(
     fetch = active_q && (next_row_q != rows) && (held < 2'd2);
   end
 
-  // the first row is read while the product is taken
+  // the first row is read while the product is taken, which can be the cycle the last row of the
+  // product before leaves
   assign read_en   = start || fetch;
-  assign read_slot = active_q ? slot_q : start_slot;
-  assign read_row  = active_q ? next_row_q : '0;
+  assign read_slot = start ? start_slot : slot_q;
+  assign read_row  = start ? '0 : next_row_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin

@@ -180,11 +180,19 @@ module msl_mmul_store #(
   // being written takes it from the resolve pipe instead.
   logic copy_parity_q;
   logic drain_parity_q;
-  row_t result_data    [2];
+  row_t result_data      [2];
   logic stream_q;
   row_t stream_data_q;
+  logic drain_hit;
+  logic drain_hit_q;
+  row_t drain_hit_data_q;
 
   assign copy_read_ok = !(drain_read_en && (drain_row[0] == copy_read_row[0]));
+
+  // The drain can take a product in the cycle its last row is written, and that row is then taken
+  // from the resolve pipe, because the RAM would return the old row.
+  assign drain_hit = drain_read_en && res_row_valid[drain_row[0]] && (res_row_slot == drain_slot)
+      && (res_row_index[drain_row[0]] == drain_row);
 
   for (genvar parity = 0; parity < 2; parity++) begin : g_result
     logic        read_en;
@@ -220,11 +228,15 @@ module msl_mmul_store #(
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      copy_parity_q  <= 1'b0;
-      drain_parity_q <= 1'b0;
-      stream_q       <= 1'b0;
-      stream_data_q  <= '0;
+      copy_parity_q    <= 1'b0;
+      drain_parity_q   <= 1'b0;
+      stream_q         <= 1'b0;
+      stream_data_q    <= '0;
+      drain_hit_q      <= 1'b0;
+      drain_hit_data_q <= '0;
     end else begin
+      drain_hit_q <= drain_hit;
+      if (drain_hit) drain_hit_data_q <= res_row_data[drain_row[0]];
       stream_q <= copy_stream;
       if (copy_stream) stream_data_q <= res_row_data[copy_read_row[0]];
       if (copy_read_en) copy_parity_q <= copy_read_row[0];
@@ -233,7 +245,7 @@ module msl_mmul_store #(
   end
 
   assign copy_data  = stream_q ? stream_data_q : result_data[copy_parity_q];
-  assign drain_data = result_data[drain_parity_q];
+  assign drain_data = drain_hit_q ? drain_hit_data_q : result_data[drain_parity_q];
 
   // ===========================================================================
   // B ROWS

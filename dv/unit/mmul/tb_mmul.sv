@@ -798,6 +798,7 @@ module tb_mmul;
     if (dut.u_store.g_result[1].u_rows.u_ram.rd_data != '0) count++;
     foreach (dut.a_low[slot]) if (dut.a_low[slot] != '0) count++;
     if (dut.u_store.stream_data_q != '0) count++;
+    if (dut.u_store.drain_hit_data_q != '0) count++;
     if ((dut.u_issue.issue_a_q != '0) || (dut.u_issue.issue_m_q != '0) || (dut.u_issue.select_n_row_q != '0))
       count++;
     for (int row = 0; row < $size(dut.cache_q); row++) if (dut.cache_q[row] != '0) count++;
