@@ -220,7 +220,9 @@ the README's known issues.
    * - M3
      - A lone 256-bit product cannot reach 36 cycles with a 7-cycle loop
      - medium
-     - Known miss with its structural best (about 38 fused), no RTL attempt
+     - Known miss with its structural best (about 38 fused), no RTL attempt.
+       The drain reads the result RAM from the cycle the last row is
+       resolved, so the move to RAM adds no cycle (41)
      - ``test-mmul`` ``mmul-figure-latency-256-alone`` (fails)
    * - M4
      - Two bookings for one cycle overwrite each other and a product hangs
@@ -249,14 +251,19 @@ the README's known issues.
    * - M8
      - A copy and a load or stream-in write one store in the same cycle
      - medium
-     - One writer per store per cycle. A copy waits for a load
-     - ``test-mmul`` batches with forwarding and read stalls
+     - One writer per store per cycle. A copy reads a cycle before it writes
+       and waits when the loader's pipe shows a load for the same store in
+       the write cycle
+     - ``test-mmul`` batches with forwarding and read stalls, assertion
+       ``copy_misses_loads``
    * - M9
      - The split quotient stage B is not shown to close
      - medium
-     - The quotient path is synthesized alone first. The split is not built
-       yet
-     - ``make synth-mmul`` (``msl_mmul_quot``)
+     - Built as t0 resolved in stage 1, a·c formed ahead on its own low
+       multiplier, products packed to eight terms, prefix adds. The loop
+       stays at 7 cycles
+     - ``make synth-mmul`` (``msl_mmul_quot_syn``), ``test-mmul``
+       ``mmul-figure-quotient-loop-*``
    * - M10
      - The first beat writing an accumulator row meets the next beat's read
        while the valid bit is clear
@@ -291,3 +298,27 @@ the README's known issues.
        only in a cycle that writes a result row
      - ``test-mmul`` forwarded batches at every size, chains at 256, 1,024
        and 2,048 bits
+   * - M15
+     - With the result rows in RAM, the drain and a copy read one result
+       RAM in the same cycle
+     - medium
+     - Rows are split by parity over two RAMs. The drain reads first and a
+       copy of a row of the same parity waits a cycle
+     - ``test-mmul`` forwarded ``MUL_AB`` batches, assertion
+       ``copy_misses_drain``
+   * - M16
+     - With the copy's write a cycle after its read, the consumer's done bit
+       is set a cycle late and the copy picks the same consumer again
+     - high
+     - The pick passes over the consumer whose last row is being written
+     - ``test-mmul`` forwarded batches and chains at every size
+   * - M17
+     - Reads from the result RAMs put the drain's first row and a copy of
+       finished rows a cycle later than the flop rows, and the RSA public
+       program at 2,048 bits runs past its fixed length
+     - high
+     - The drain takes a product as its last row is resolved, or as the last
+       row of the product before leaves, and a copy reads row 0 in the cycle
+       of its pick
+     - ``test-engine-rsa``, ``test-mmul``
+       ``mmul-figure-latency-256-alone`` (41)

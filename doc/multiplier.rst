@@ -72,20 +72,20 @@ the old contents in both.
      - Writers
      - Readers
    * - A store
-     - eight word banks, one RAM each
-     - 54 rows x 8 x 64 bits, 8 macros
-     - loads, stream-in, copy
-     - quotient path (a_{i+1}), issue (a_i)
+     - one RAM of eight-word rows
+     - 54 rows x 512 bits, 8 macros
+     - loads, copy
+     - quotient path (a_{i+1})
    * - B store
-     - eight word banks, one RAM each
-     - 54 rows x 8 x 64 bits, 8 macros
-     - loads, stream-in, copy
+     - one RAM of eight-word rows
+     - 54 rows x 512 bits, 8 macros
+     - loads, copy
      - issue (four words per beat)
    * - Result store
      - two RAMs by row parity
      - 2 x 34 rows x 512 bits, 16 macros
      - resolve (one row per parity per cycle)
-     - drain, copy
+     - drain first, then copy
    * - Accumulator
      - one RAM per window bank, sum and carry side by side
      - 6 banks x 58 rows x 138 bits, 18 macros
@@ -98,10 +98,13 @@ the old contents in both.
      - issue, ``modc`` port
 
 A slot owns a fixed range of rows in every store: 3 operand rows and 3
-accumulator rows for a small slot, 9 and 11 for a large one. The operand
-rows hold s + 1 words (the guard word included). Word banks in the A and B
-stores let a half row of four words be written (a streamed result) and a
-single word be read (a_{i+1}) without masks on the wrapper.
+accumulator rows for a small slot, 9 and 11 for a large one, and in each
+result RAM 2 rows for a small slot and 5 for a large one. The operand rows
+hold s + 1 words (the guard word included). The quotient path reads a whole
+A row and keeps the word it needs, with the word index registered beside the
+read. Word 0 of each slot's A operand, and later word 0 of its result, is
+also kept in a register per slot (14 words), because the preparation passes
+read it for any slot in the cycle they pick it.
 
 Each store row has a valid bit in flops (54 + 54 + 68 rows, and one bit per
 accumulator bank and row, 348). A read of a row whose bit is clear returns
@@ -143,6 +146,15 @@ operands sit in the lane input registers.
    * - L to L+2
      - lanes
      - Digit products, first reduction, carry-save pair (unchanged)
+   * - L+1 to L+3
+     - A read
+     - Row address of a_{i+1} registered at L+1 and taken by the A RAM at
+       the end of L+2. The row is at the RAM output in L+3, where the
+       registered word index picks a_{i+1}
+   * - L+3 to L+5
+     - a·c
+     - a_{i+1}·c mod 2^64 on its own low multiplier: operands at L+3, digit
+       products at L+4, reduction and prefix add at L+5
    * - L+2
      - accumulator read
      - Bank addresses at the accumulator RAM inputs (formed at L+1)
@@ -151,39 +163,47 @@ operands sit in the lane input registers.
      - Read-after-write bypass, 15-term carry-save update per window word,
        write of the six banks, window registers
    * - L+4
-     - quotient A
-     - t0 from the window (five terms to two), digit products of t0·n'
+     - quotient 1
+     - t0 from the window (five terms to two) and a prefix add into one word
    * - L+5
-     - quotient B
-     - Carry-save reduction of those products and the word a_{i+1}·c, which
-       a separate low multiplier has formed since L
+     - quotient 2
+     - The ten digit products of t0·n' below the word, and a·c registered
    * - L+6
-     - quotient C
-     - Carry-propagate add, into the lane input registers of the next
-       iteration and the slot's m register
+     - quotient 3
+     - The products packed into seven words (products two digits apart do
+       not overlap), a·c as the eighth, four full-adder levels and a prefix
+       add, into the lane input registers of the next iteration and the
+       slot's m register
    * - L+4 to L+7
      - resolve
      - Last iteration only: terms, word sums, carry-select, ripple and rows
    * - L+8
      - write
-     - Result row into the result store, and into a consumer's A or B store
-       when one is subscribed. A ``MUL_AB`` row goes on to the operand RAM in
-       the same cycle when the drain is free
+     - Result row into its result RAM. A copy or the drain that reads the row
+       in this cycle takes it from the pipe instead
 
-The quotient loop stays at seven cycles (L to L+7), because the old operand
-register stage of the quotient path is now spent on t0 and the digit
-products, and the a·c product is formed ahead. The third stage that missed
-2.5 ns by 1,375 ps (a 30-term reduction and a 64-bit add in one cycle) is
-split into stages B and C. Stage B reduces 21 terms (ten digit products of
-each of the two t0 words and the a·c word), seven full-adder levels, and
-stage A has about 0.5 ns left for two of them if B does not close. The
-quotient path is synthesized on its own (``make synth-mmul``) before the rest
-of the pipeline is timed, because the loop leaves no room for a fourth
-stage. That run (unbuffered netlist, slow corner) puts a 16 by 16 digit
-product alone at -65 ps from register to register, so stage A cannot also
-take the t0 tree. The tree has to move into the accumulate stage, which
-would form t0 in carry-save beside the window registers, and that stage has
-to close first.
+The quotient loop stays at seven cycles (L to L+7). The third stage used to
+reduce 30 terms (ten digit products of each t0 word and of a·c) and add the
+pair in one cycle, 1,375 ps over 2.5 ns. Three changes move that work out of
+it: t0 is added into one word in stage 1, which had room for it, so t0·n'
+needs ten digit products rather than twenty. a·c is formed ahead on its own
+low multiplier from the A read, so it enters stage 3 as one word. Products
+two digits apart do not overlap and share a word, so the tree takes eight
+terms. The adds of the quotient path and of the low multipliers are a
+Kogge-Stone prefix adder (``msl_mmul_add``), because the mapper made a ripple
+carry of a plain 64-bit add.
+
+``make synth-mmul`` times the quotient path in a shell
+(``msl_mmul_quot_syn``) that registers what the multiplier registers around
+it: the window words and their select, n', a_{i+1} and c, and the issue
+select into a lane input register. The module alone (``msl_mmul_quot``) has
+its last stage ending at an output port with an assumed 500 ps beyond it,
+and the mapper, which knows only the 2.5 ns target, does not speed that path
+up, so the shell is the figure to use. In the shell (unbuffered netlist, slow
+corner) stage 1 has +85 ps, stage 3 +311 ps including the select, and the
+16 by 16 digit products of stage 2 -6 ps and of the a·c multiplier -51 ps.
+The digit product is the limit of this netlist, as it was before
+(-65 ps), and it is not part of the third stage.
 
 The accumulator read for beat k + 1 is taken at the same edge as the write
 of beat k. Consecutive beats of one iteration overlap in two window words
@@ -221,20 +241,33 @@ Dependent products
 ------------------
 
 At accept, a source that is the destination of a ``MUL_AB`` still in a slot
-is matched, as before. The first consumer per side (A or B) of a producer
-subscribes to its result and gets the rows written into its own store as
-they leave the resolve pipe, with the stream-in write of each row counted
-like a loaded row. Word 0 of the result goes straight to the consumer's
-preparation. A later consumer, or one that arrives after the first row has
-left, copies the rows from the result store at a lower priority than the
-drain. The producer keeps its slot in HOLD until every copy is done.
+is matched, as before. A consumer copies the producer's result rows into its
+own A or B rows, one row per cycle, and the write of each row is counted like
+a loaded row. The copy starts in the cycle the producer's first row leaves
+the resolve pipe and follows the pipe row by row. It reads a row from the
+result store a cycle before it writes it, row 0 in the cycle the copy is
+picked. A row that leaves the resolve pipe in the cycle the copy wants it is
+taken from the pipe into a register instead. A copy therefore writes its rows
+in the same cycles as from the old flop rows, except where it waits as
+described below. Word 0 of the result goes to the consumer's preparation from the
+per-slot register. The producer keeps its slot in HOLD until every copy is
+done.
 
-Every store has one writer per cycle. Two products can meet on one store: a
-load arriving for product X, a row streaming into product Y and a copy into
-product Z. The stream-in write lands at a fixed cycle that is known at resolve
-stage r1, four cycles ahead, so the loader does not request a row whose data
-would arrive in that cycle and asks again a cycle later. A copy waits a cycle
-for a load or a stream-in, because neither of those can wait.
+Every store has one writer per cycle, and every result RAM one reader. A copy
+waits when a load will write the same store in the cycle of its write, which
+the loader's read pipe shows a cycle ahead, because a load cannot wait. The
+drain reads the result RAMs first, and a copy of a row of the same parity
+waits for it. The checker asserts both rules (``copy_misses_loads``,
+``copy_misses_drain``) and covers the row taken from the pipe
+(``copy_streams_row``).
+
+The drain reads a row a cycle before it needs it, into its output register or
+one spare register, so it still gives one row per cycle. It takes a product
+in the cycle the product's last row is resolved when no finished product
+waits, and the next product in the cycle the last row of the one before
+leaves. Its first row is read in that cycle, from the resolve pipe if the row
+is written in the same cycle, so the rows leave in the same cycles as from
+the old flop rows.
 
 A consumer accepted in the cycle its producer's drain ends is counted at the
 same edge, so the producer goes to HOLD rather than FREE and its rows stay
@@ -246,9 +279,10 @@ Abort and the clear of secrets
 Abort, ``MUL_CLEAR``, function reset and reset clear in one cycle every flop
 that can hold a job's value or control: slot states and pending bits, the
 pick, address and select registers, the modulus cache and both n' words, the
-per-slot c, m, a and b0 words, the preparation, a·c and quotient multipliers,
-the lane pipelines, the accumulator window and bypass registers, the resolve
-pipe, the drain and forwarding data, and every valid bit. The clear wins over
+per-slot c, m, a, a_0 and b0 words, the preparation, a·c and quotient
+multipliers, the lane pipelines, the accumulator window and bypass registers,
+the resolve pipe, the copy's row register, the drain's output and spare
+registers, and every valid bit. The clear wins over
 a write or a valid bit set at the same edge. A RAM read in flight returns
 data into a select register that is already cleared and does not load it.
 Port writes, wb, rel and forwarding valid are gated with abort in the abort
@@ -348,11 +382,19 @@ rest sits in modules of its own, connected by flat ports.
    * - Module
      - Contents
    * - ``msl_mmul_pkg``
-     - slot and preparation states, target codes, row placement of a slot
+     - slot and preparation states, target codes, row placement of a slot,
+       and the beat record (type ``beat_t`` of the class ``msl_mmul_beat``,
+       used by ``msl_mmul`` and ``msl_mmul_issue``)
    * - ``msl_mmul_slots``
      - slot allocation and source match, every per-slot register
    * - ``msl_mmul_store``
-     - A and result rows, B rows with their valid bits and scrub
+     - A, B and result RAMs (``msl_mmul_rows``, each with its valid bits and
+       scrub), the read port shared by drain and copy, word 0 of each slot
+   * - ``msl_mmul_quot``
+     - quotient path from t0 in carry-save to m, with a·c as an input
+   * - ``msl_mmul_add``
+     - parallel-prefix adder used by the quotient path and the low
+       multipliers
    * - ``msl_mmul_issue``
      - pick, address and select stages, lane operands of a beat
    * - ``msl_mmul_copy``
@@ -363,40 +405,54 @@ rest sits in modules of its own, connected by flat ports.
 Status of the RTL
 -----------------
 
-The RTL follows this note in part. Built and tested (``test-mmul``,
-``test-mmul-w16``):
+The RTL follows this note except where the list below says otherwise. Built
+and tested (``test-mmul``, ``test-mmul-w16``):
 
 - the wrapper tiling and its flop model;
 - the accumulator in RAM banks with valid bits, the same-edge bypass and its
   cover point, and the scrub, with the rotation selects and write rows taken
   from registers of the read stage, one copy per bank;
-- the B store in RAM with valid bits and the scrub, read through the pick,
-  address and select stages, with pending bits in place of bookings;
+- the A, B and result stores in RAM with valid bits and the scrub. The B
+  store is read through the pick, address and select stages, with pending
+  bits in place of bookings, and the A store from an address registered at
+  L+1 for the a·c multiplier;
 - the one-cycle clear of every flop listed above;
 - the parameters ``SMALL_SLOTS``, ``LARGE_SLOTS``, ``SMALL_WORDS`` and
   ``MAX_WORDS``;
-- the split into the modules above;
-- copies that follow the resolve pipe. Each slot counts its result rows
-  written so far. A consumer's copy starts with the producer's first
-  resolved row and stalls on a row that is not resolved yet, the preparation
-  passes read a_0 once row 0 is written, and both operands of a square are
-  copied together. The dependent 1,024-bit start is 14 cycles
-  (``test-mmul``), down from 19.
+- the split into the modules above, with the beat record declared once;
+- copies that follow the resolve pipe, read a cycle ahead or taken from the
+  pipe, and a drain that reads a cycle ahead;
+- the quotient path with t0 resolved in stage 1, a·c formed ahead and eight
+  terms in stage 3.
 
-``make synth-mmul`` times the control modules as well (unbuffered netlist,
-slow corner, worst register-to-register slack at 2.5 ns): ``msl_mmul_copy``
-+1,691 ps, ``msl_mmul_prep`` +183 ps, ``msl_mmul_slots`` -415 ps and
-``msl_mmul_issue`` -3,785 ps (5,997 cells). The round-robin pick in
-``msl_mmul_issue`` is a tree of pairwise compares, four levels deep. Each
-slot is ranked by its iteration count and then by its distance from the last
-pick, so the tree takes the same slot as a chain of compares in round-robin
-order would, cycle for cycle. The rest of the issue path is two unbuffered
-nets of high fanout (4.9 ns of 6.2 ns). The paths from the module inputs are
-worse still (prep -28,990 ps, issue -4,153 ps), because the slot number of a
-pick selects 64-bit and 512-bit words without fanout buffering.
+Every array above 4,096 bits in the multiplier is now in ``msl_ram_1r1w``
+instances. The largest flop arrays left are the modulus cache (8 rows of 512
+bits, 4,096 bits), the beat records of the lane pipeline (four of about 630
+bits at 64-bit words) and the per-slot words (c, m, a, a_0 and b0, 14 words of 64
+bits each).
 
-Not built yet: the A store and the result store (A and result rows are still
-one flop array, about 27 kbit per engine), the stream-in write of resolved
-rows into a subscribed consumer and a pick ahead of the consumer's last
-rows, the three-stage quotient path with a·c formed ahead, and the fused
-preparation.
+Measured by ``test-mmul``: issue intervals 4.00 (256 bits) and 64.00
+(1,024 bits), idle lane cycles 0, quotient loop 7, 256-bit chain 36 cycles
+per dependent product. Two figures miss: a dependent 1,024-bit product starts
+14 cycles after its producer's last beat (target 6), and a lone 256-bit
+product takes 41 cycles from accept to write-back (target 36).
+
+``make synth-mmul`` (unbuffered netlist, slow corner, worst slack at 2.5 ns)
+on this tree: quotient path shell -51 ps (stages above), low multiplier
++5 ps, copy -396 ps from its inputs (+622 ps from register to register),
+drain -8,246 ps and store -14,529 ps from its inputs (-208 ps from register
+to register). The drain and the store fail on unbuffered nets that select or
+load a whole row, with a few cells of logic on each path: the load enable of
+the drain's output and spare registers (about 1,000 flops, 8.1 ns of the
+path), and in the store the load enable of the register that holds a row
+taken from the resolve pipe for the drain (512 flops, 12.4 ns). The issue
+stage is -6,009 ps from register to register with 15,881 cells, against
+-3,785 ps and 5,997 cells before: its output is now the beat record's own
+type, where a width parameter used to default to one bit in the run alone
+and the rest of the record was dropped. One unbuffered net takes 5.5 ns of
+its path. The figures of the other modules are those of the README, from the
+tree before this one.
+
+Not built yet: the stream-in write of resolved rows into a subscribed
+consumer ahead of its copy, a pick ahead of the consumer's last rows, and the
+fused preparation.

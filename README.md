@@ -239,12 +239,19 @@ rather than logic depth. All figures are ASAP7 RVT at the slow corner with a
 The unit rows above were synthesized on the previous tree, before this
 tree's multiplier split and new programs.
 
-Multiplier modules alone (`synth-mmul`, unplaced): lane -314, quotient path
--1,375 (register to register -65), low product -488, accumulator -16,204
-(an unbuffered bank-select decode), resolve -5,098, B rows met. The control
-modules of the split, on this tree: copy +1,691, preparation +183, slot
-control -415 and beat issue -3,785 register to register (the issue's slot
-pick is a tree of pairwise compares, -13,980 as a chain), with paths from
+Multiplier modules alone (`synth-mmul`, unplaced, worst slack in ps). On
+this tree: quotient path in its register shell (`msl_mmul_quot_syn`) -51,
+with stage 1 +85, stage 3 +311 into the lane register and the digit
+products of stage 2 and of the a·c multiplier -6 and -51; low product +5;
+copy -396 (+622 register to register); drain -8,246; operand store -14,529
+from its inputs and -208 register to register. The drain and the store fail
+on unbuffered nets that select or load a whole 512-bit row; beat issue -6,009 register to register (15,881 cells), of
+which one unbuffered net takes 5.5 ns (the slot pick is a tree of pairwise
+compares, -13,980 as a chain on the tree before). The issue module was -3,785 with
+5,997 cells before, when its output width parameter defaulted to one bit in
+the run alone and most of the beat record was dropped. From the tree before:
+lane -314, accumulator -16,204 (an unbuffered bank-select decode), resolve
+-5,098, B rows met, preparation +183, slot control -415, with paths from
 the module inputs up to -4,674 through unbuffered slot-number fanout.
 
 ## Known issues
@@ -271,9 +278,12 @@ Each line is a failing test, a missed target or a feature not built yet.
   `mmul-figure-dependent-start-1024`). A lone 256-bit product takes 41 cycles
   from accept to write-back against 36 (`mmul-figure-latency-256-alone`).
   Both figures have had two attempts.
-- The multiplier's A operand rows and result rows are still flops (about
-  27 kbit per engine), and the quotient path's third-stage split is not
-  built.
+- In `make synth-mmul` the multiplier's quotient path closes its third stage
+  (+311 ps into the lane register), but the 16 by 16 digit products of its
+  second stage and of the a·c multiplier miss by 6 and 51 ps. The drain and
+  the operand store miss by 8,246 and 14,529 ps on unbuffered nets that
+  select or load a whole 512-bit row (unplaced netlist, a few cells of logic
+  on each path).
 - Timing at 2.5 ns is not met in the unplaced netlists (table above), and
   only `msl_dma` has been placed. `make synth-pke` finished once, on a copy
   of the tree from before this tree's multiplier split and new programs
