@@ -48,29 +48,7 @@ module msl_mmul #(
   typedef logic [ACC_ROW_BITS-1:0] acc_row_t;
   typedef logic [BANK_BITS-1:0] bank_t;
 
-  // per-beat information carried beside the lanes
-  typedef struct packed {
-    logic valid;
-    slot_t slot;
-    logic [6:0] beat;
-    logic first;
-    logic last;
-    logic last_iter;
-    logic quot_trigger;
-    logic quot_word;  // window word holding t_0 of the next frame, minus one
-    logic [6:0] iter;
-    words_t words;
-    bank_t bank;
-    acc_row_t row;
-    acc_row_t row_next;
-    logic [BANK_BITS:0] guard_word;
-    word_t a_word;
-    logic b_guard;
-    logic a_guard;
-    logic [HALF-1:0][WORD_BITS-1:0] b_words;
-    logic [HALF-1:0][WORD_BITS-1:0] n_words;
-    logic mod_entry;
-  } beat_t;
+  typedef msl_mmul_beat#(WORD_BITS, HALF, SLOT_ID_BITS, BANK_BITS, ACC_ROW_BITS)::beat_t beat_t;
 
   function automatic acc_row_t acc_base(input slot_t slot);
     return acc_row_t'(slot_base(int'(slot), SMALL_SLOTS, ACC_ROWS_SMALL, ACC_ROWS_LARGE));
@@ -149,6 +127,13 @@ module msl_mmul #(
   logic        [3:0] arrive_row;
   row_t              arrive_data;
 
+  logic              next_a;
+  logic              next_b;
+  logic              copy_read_en;
+  logic              copy_stream;
+  slot_t             copy_read_src;
+  logic        [3:0] copy_read_row;
+  logic              copy_read_ok;
   slot_t             copy_dst;
   slot_t             copy_src;
   logic              copy_to_a;
@@ -311,6 +296,8 @@ module msl_mmul #(
   // ===========================================================================
   logic load_rel_valid;
   tag_t load_rel_tag;
+  logic load_next_write;
+  logic [1:0] load_next_target;
 
   msl_mmul_load #(
       .SLOT_ID_BITS(SLOT_ID_BITS),
@@ -336,6 +323,8 @@ module msl_mmul #(
       .arrive_target(arrive_target),
       .arrive_slot  (arrive_slot),
       .arrive_row   (arrive_row),
+      .next_write   (load_next_write),
+      .next_target  (load_next_target),
       .rel_valid    (load_rel_valid),
       .rel_tag      (load_rel_tag),
       .busy         (loader_busy)
@@ -355,6 +344,8 @@ module msl_mmul #(
     arrive_b = arrive_write && (arrive_target == TARGET_B);
     arrive_n = arrive_write && (arrive_target == TARGET_N);
     arrive_np = arrive_write && (arrive_target == TARGET_NP);
+    next_a = load_next_write && (load_next_target == TARGET_A);
+    next_b = load_next_write && (load_next_target == TARGET_B);
     arrive_guard_row = (arrive_row == arrive_words[6:3]);
     arrive_guard_word = word_of(arrive_data, arrive_words[2:0]);
   end
@@ -367,38 +358,50 @@ module msl_mmul #(
       .SLOTS       (SLOTS),
       .SLOT_ID_BITS(SLOT_ID_BITS)
   ) u_copy (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (clear_all),
-      .slot_state (slot_state),
-      .slot_cmd   (slot_cmd),
-      .slot_rows  (slot_rows),
-      .slot_a_fwd (slot_a_fwd),
-      .slot_b_fwd (slot_b_fwd),
-      .slot_a_src (slot_a_src),
-      .slot_b_src (slot_b_src),
-      .slot_a_done(slot_a_done),
-      .slot_b_done(slot_b_done),
-      .slot_result(slot_result),
-      .arrive_b   (arrive_b),
-      .read_data  (copy_data),
-      .dst        (copy_dst),
-      .src        (copy_src),
-      .to_a       (copy_to_a),
-      .to_b       (copy_to_b),
-      .row        (copy_row),
-      .last       (copy_last),
-      .guard_row  (copy_guard_row),
-      .guard_bit  (copy_guard_bit),
-      .write      (copy_write)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear_all),
+      .slot_state   (slot_state),
+      .slot_cmd     (slot_cmd),
+      .slot_rows    (slot_rows),
+      .slot_a_fwd   (slot_a_fwd),
+      .slot_b_fwd   (slot_b_fwd),
+      .slot_a_src   (slot_a_src),
+      .slot_b_src   (slot_b_src),
+      .slot_a_done  (slot_a_done),
+      .slot_b_done  (slot_b_done),
+      .slot_result  (slot_result),
+      .next_a       (next_a),
+      .next_b       (next_b),
+      .res_row_valid(res_row_valid),
+      .res_row_slot (res_row_slot),
+      .res_row_index(res_row_index),
+      .read_en      (copy_read_en),
+      .stream       (copy_stream),
+      .read_src     (copy_read_src),
+      .read_row     (copy_read_row),
+      .read_ok      (copy_read_ok),
+      .read_data    (copy_data),
+      .dst          (copy_dst),
+      .src          (copy_src),
+      .to_a         (copy_to_a),
+      .to_b         (copy_to_b),
+      .row          (copy_row),
+      .last         (copy_last),
+      .guard_row    (copy_guard_row),
+      .guard_bit    (copy_guard_bit),
+      .write        (copy_write)
   );
 
   // ===========================================================================
   // OPERAND AND RESULT ROWS
   // ===========================================================================
-  logic  [6:0] quot_a_index;
+  logic        quot_read_en;
+  slot_t       quot_read_slot;
+  logic  [6:0] quot_read_index;
   word_t       quot_a_word;
   word_t       a_low            [SLOTS];
+  logic        drain_read_en;
   slot_t       drain_read_slot;
   logic  [3:0] drain_read_row;
   row_t        drain_read_data;
@@ -426,21 +429,27 @@ module msl_mmul #(
       .arrive_slot    (arrive_slot),
       .arrive_row     (arrive_row),
       .arrive_data    (arrive_data),
+      .copy_read_en   (copy_read_en),
+      .copy_stream    (copy_stream),
+      .copy_read_src  (copy_read_src),
+      .copy_read_row  (copy_read_row),
+      .copy_read_ok   (copy_read_ok),
+      .copy_data      (copy_data),
       .copy_write     (copy_write),
       .copy_to_a      (copy_to_a),
       .copy_to_b      (copy_to_b),
       .copy_dst       (copy_dst),
-      .copy_src       (copy_src),
       .copy_row       (copy_row),
-      .copy_data      (copy_data),
       .res_row_valid  (res_row_valid),
       .res_row_slot   (res_row_slot),
       .res_row_index  (res_row_index),
       .res_row_data   (res_row_data),
-      .quot_slot      (quot_slot),
-      .quot_index     (quot_a_index),
+      .quot_read_en   (quot_read_en),
+      .quot_read_slot (quot_read_slot),
+      .quot_read_index(quot_read_index),
       .quot_word      (quot_a_word),
       .a_low          (a_low),
+      .drain_read_en  (drain_read_en),
       .drain_slot     (drain_read_slot),
       .drain_row      (drain_read_row),
       .drain_data     (drain_read_data),
@@ -468,10 +477,11 @@ module msl_mmul #(
   quot_tag_t quot_tag_q[     2];
   word_t     t0_terms  [     5];
   word_t     t0_pair   [     2];
+  word_t     a_times_c;
+  word_t     a_word_q;
 
   assign quot_trigger = win_valid && win_info.quot_trigger;
   assign quot_slot = win_info.slot;
-  assign quot_a_index = win_info.iter + 7'd1;
 
   // t_0 of the next frame: word 1 of this one plus the carry out of word 0
   always_comb begin
@@ -496,15 +506,14 @@ module msl_mmul #(
   msl_mmul_quot #(
       .WORD_BITS(WORD_BITS)
   ) u_quot (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .clear   (clear_all),
-      .t0_sum  (t0_pair[0]),
-      .t0_carry(t0_pair[1]),
-      .op_a    (quot_a_word),
-      .op_c    (slot_c[quot_slot]),
-      .n_prime (n_prime_q[slot_mod[quot_slot]]),
-      .quotient(quotient)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear_all),
+      .t0_sum   (t0_pair[0]),
+      .t0_carry (t0_pair[1]),
+      .n_prime  (n_prime_q[slot_mod[quot_slot]]),
+      .a_times_c(a_times_c),
+      .quotient (quotient)
   );
 
   always_ff @(posedge clk) begin
@@ -512,7 +521,7 @@ module msl_mmul #(
       quot_tag_q[0] <= '0;
       quot_tag_q[1] <= '0;
     end else begin
-      quot_tag_q[0] <= '{valid: quot_trigger, slot: quot_slot, a_word: quot_a_word};
+      quot_tag_q[0] <= '{valid: quot_trigger, slot: quot_slot, a_word: a_word_q};
       quot_tag_q[1] <= quot_tag_q[0];
     end
   end
@@ -574,8 +583,7 @@ module msl_mmul #(
       .BANK_BITS   (BANK_BITS),
       .ROWS_SMALL  (ACC_ROWS_SMALL),
       .ROWS_LARGE  (ACC_ROWS_LARGE),
-      .CACHE_ROWS  (CACHE_ROWS),
-      .BEAT_BITS   ($bits(beat_t))
+      .CACHE_ROWS  (CACHE_ROWS)
   ) u_issue (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -675,6 +683,33 @@ module msl_mmul #(
         .prod_sum  (lane_sum[lane]),
         .prod_carry(lane_carry[lane])
     );
+  end
+
+  // a_{i+1} is read from the A rows in the lane stages, for a * c and the slot's a register
+  assign quot_read_en    = beat_q[1].valid && beat_q[1].quot_trigger;
+  assign quot_read_slot  = beat_q[1].slot;
+  assign quot_read_index = beat_q[1].iter + 7'd1;
+
+  // A * C AHEAD OF THE QUOTIENT PATH
+  // a_{i+1} * c is formed from the accumulate stage on, so the quotient path's last stage adds
+  // one word to t_0 * n' instead of ten more digit products.
+  msl_mmul_low #(
+      .WORD_BITS(WORD_BITS)
+  ) u_a_times_c (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (clear_all),
+      .op_x   (quot_a_word),
+      .op_y   (slot_c[beat_q[3].slot]),
+      .product(a_times_c)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_all) begin
+      a_word_q <= '0;
+    end else begin
+      a_word_q <= quot_a_word;
+    end
   end
 
   // ===========================================================================
@@ -782,6 +817,13 @@ module msl_mmul #(
         drain_pick_slot = slot_t'(slot);
       end
     end
+
+    // A product is taken in the cycle its last row is resolved when none waits, so the drain's
+    // read of its first row costs no cycle.
+    if (!drain_pick && res_done) begin
+      drain_pick = 1'b1;
+      drain_pick_slot = res_done_slot;
+    end
   end
 
   msl_mmul_drain #(
@@ -795,6 +837,7 @@ module msl_mmul #(
       .start_ready(drain_ready),
       .start_slot (drain_pick_slot),
       .start_cmd  (slot_cmd[drain_pick_slot]),
+      .read_en    (drain_read_en),
       .read_slot  (drain_read_slot),
       .read_row   (drain_read_row),
       .read_data  (drain_read_data),
