@@ -6,7 +6,10 @@ shift 2
 tests=("$@")
 verilator=${VERILATOR:-verilator}
 jobs=${JOBS:-$(nproc)}
-limit=${TOP_TB_TIMEOUT:-900}
+# Wall-clock guard against a hung process only; every test has its own cycle
+# watchdog. x25519 takes about 480 CPU-seconds alone, so the guard allows for a
+# loaded machine.
+limit=${TOP_TB_TIMEOUT:-1800}
 params=()
 if [ -n "${TOP_TB_ENGINES:-}" ]; then
   params=(-GNUM_ENGINES="$TOP_TB_ENGINES")

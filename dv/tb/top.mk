@@ -1,9 +1,9 @@
 TOP_TB_DIR := $(BUILD)/top
 TOP_TB_SEED ?= 1
 # Longest first, so the parallel runs end together.
-TOP_TB_TESTS ?= ct_sign_p384 ctime sign random keyslot rsa_sign ct_rsa_sign long_beside \
-                ec_verify ct_x25519 ct_ecdh rsa_fault rsa_pq key_access x25519 cross_page keygen \
-                ct_keygen ecdh rsa_public ct_rsa_public decode backpressure rings flr reset regs \
+TOP_TB_TESTS ?= x25519 ct_sign_p384 ecdh ctime sign ec_verify random keyslot rsa_sign ct_rsa_sign \
+                long_beside ct_x25519 ct_ecdh rsa_fault rsa_pq key_access cross_page keygen \
+                ct_keygen rsa_public ct_rsa_public decode backpressure rings flr reset regs \
                 cpl_error disable_rebind first_access desc_error
 
 # The constant-time runs in CI take the short edge sets and two random keys,
