@@ -291,9 +291,14 @@ def wrapper(ports, exposed, free, checks):
     outputs = [n for n, (d, _) in exposed.items() if d == "output"]
     lines = ["module equiv_top (", ",\n".join(
         f"    input wire [{ports[n][1] - 1}:0] {escaped(n)}" for n in inputs), ");"]
+    # Every output and register is named after itself, so that a row's checks can use it.
+    # A register whose name clashes with a port gets _q appended.
     names = {}
-    for index, name in enumerate(outputs):
-        names[name] = re.sub(r"\W", "_", name) if is_free(name, free) else f"port{index}"
+    for name in sorted(outputs, key=lambda n: n not in ports):
+        wire = re.sub(r"\W", "_", name)
+        while wire in names.values():
+            wire += "_q"
+        names[name] = wire
         lines.append(f"  wire [{exposed[name][1] - 1}:0] ref_{names[name]}, mut_{names[name]};  // {name}")
     for side in ("ref", "mut"):
         connections = [f".{escaped(n)}({escaped(n)})" for n in inputs]
