@@ -26,7 +26,7 @@ formal-ct-setup:
 # operand RAM banks stay memories. The memory cap keeps a run from taking the
 # shared machine down with it.
 FORMAL_CT_MODEL_SCRIPT = read_slang --top msl_ct_miter -f $(FORMAL_DIR)/ct_files.f; \
-  prep -top msl_ct_miter; memory_map t:$$mem_v2 n:*storage* %d; opt -fast; async2sync; stat
+  prep -top msl_ct_miter; memory_map t:$$mem_v2 n:*storage* %d t:$$mem_v2 n:*u_queue.storage %i %u; opt -fast; async2sync; stat
 
 $(FORMAL_DIR)/ct_model.il: formal-ct-setup
 	@echo "elaborating the proof harness"
@@ -34,13 +34,24 @@ $(FORMAL_DIR)/ct_model.il: formal-ct-setup
 	  -p '$(FORMAL_CT_MODEL_SCRIPT); write_rtlil $@' \
 	  || { echo "TEST formal_ct FAIL harness does not elaborate, see $(FORMAL_DIR)/ct_model.log"; exit 1; }
 
-formal-ct: $(FORMAL_DIR)/ct_model.il
+# The unbounded proof adds the relational invariant: every flop of engine a equals its
+# twin in engine b, except the data registers listed in formal/ct_data_regs.txt
+FORMAL_CT_INVARIANT = python3 formal/ct_relational.py $(1)/ct_model.il formal/ct_data_regs.txt \
+  --bounds formal/ct_bounds.txt --out $(1)/ct_induct.il --list $(1)/ct_compared.txt
+
+$(FORMAL_DIR)/ct_induct.il: $(FORMAL_DIR)/ct_model.il formal/ct_relational.py formal/ct_data_regs.txt \
+  formal/ct_bounds.txt
+	@$(call FORMAL_CT_INVARIANT,$(FORMAL_DIR)) \
+	  || { echo "TEST formal_ct FAIL relational invariant not built"; exit 1; }
+
+formal-ct: $(FORMAL_DIR)/ct_induct.il
 	@formal/run_ct.sh full $(FORMAL_DIR) $(FORMAL_CT_LIMIT) $(FORMAL_CT_MEMORY_KB)
 
 formal-ct-ci: $(FORMAL_DIR)/ct_model.il
 	@formal/run_ct.sh ci $(FORMAL_DIR) $(FORMAL_CT_CI_LIMIT) $(FORMAL_CT_MEMORY_KB)
 
-# The same harness on a copy of the tree with a planted leak, which must give a counterexample
+# The harness with the relational invariant on a copy of the tree with a planted leak, which
+# must give a counterexample from reset
 FORMAL_LEAK_DIR := $(FORMAL_DIR)/leak
 FORMAL_CT_LEAK ?= staging
 
@@ -52,6 +63,8 @@ formal-ct-leak: formal-ct-setup
 	@ulimit -v $(FORMAL_CT_MEMORY_KB) && nice -n 5 yosys -q -l $(FORMAL_LEAK_DIR)/ct_model.log \
 	  -p '$(subst $(FORMAL_DIR)/ct_files.f,$(FORMAL_LEAK_DIR)/ct_files.f,$(FORMAL_CT_MODEL_SCRIPT)); write_rtlil $(FORMAL_LEAK_DIR)/ct_model.il' \
 	  || { echo "TEST formal_ct_leak FAIL harness does not elaborate, see $(FORMAL_LEAK_DIR)/ct_model.log"; exit 1; }
+	@$(call FORMAL_CT_INVARIANT,$(FORMAL_LEAK_DIR)) \
+	  || { echo "TEST formal_ct_leak FAIL relational invariant not built"; exit 1; }
 	@formal/run_ct.sh leak $(FORMAL_LEAK_DIR) $(FORMAL_CT_CI_LIMIT) $(FORMAL_CT_MEMORY_KB)
 
 # The harness in Verilator on random secrets, which also measures the program's length

@@ -129,4 +129,33 @@ module msl_ct_miter
       assert ({`MSL_CT_CONTROL(u_engine_a), banks_a} == {`MSL_CT_CONTROL(u_engine_b), banks_b});
   end
 
+  // NO COMPARE IN FLIGHT
+  // The proof program makes no public compare, so the compare flag never rises. The
+  // induction needs this said at every stage from fetch to the flag, because a compare
+  // of free data would otherwise raise different flags in the two copies. Engine a is
+  // enough, engine b follows by the relational invariant.
+  always_comb begin
+    if (rst_n) begin
+      no_compare_fetched :
+      assert (!(u_engine_a.u_seq.fetch_instr.kind == msl_ucode_pkg::UC_AS &&
+                u_engine_a.u_seq.fetch_instr.op == 4'(AS_CMP)));
+      no_compare_decoded :
+      assert (!(u_engine_a.u_seq.decoded.instr.kind == msl_ucode_pkg::UC_AS &&
+                u_engine_a.u_seq.decoded.instr.op == 4'(AS_CMP)));
+      front_end_exclusive :
+      assert (!(u_engine_a.u_addsub.fe_busy && u_engine_a.u_addsub.fe_fwd) &&
+              !(u_engine_a.u_addsub.fe_busy && u_engine_a.u_addsub.fe_clear) &&
+              !(u_engine_a.u_addsub.fe_fwd && u_engine_a.u_addsub.fe_clear));
+      no_compare_accepted :
+      assert (!(u_engine_a.u_addsub.fe_busy && u_engine_a.u_addsub.cur.op == AS_CMP));
+      no_compare_read :
+      assert (!u_engine_a.u_addsub.m1_valid || u_engine_a.u_addsub.m1_item.writes);
+      no_compare_launched :
+      assert (!u_engine_a.u_addsub.m2_valid || u_engine_a.u_addsub.m2_item.writes);
+      no_compare_result :
+      assert (!u_engine_a.u_addsub.u_arith.s1_valid || u_engine_a.u_addsub.s1_item.writes);
+      no_compare_flag : assert (!u_engine_a.as_if.flag_valid);
+    end
+  end
+
 endmodule

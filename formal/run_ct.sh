@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Run one task of the constant-time proof and print its verdict. Anything but a
-# finished proof to the stated depth (a counterexample, an error, a time-out or an
+# finished proof (a counterexample, a failed induction step, an error, a time-out or an
 # unknown result) is a failure and exits non-zero. The leak task runs on a tree with a
 # planted leak and passes only on a counterexample.
 set -u
@@ -40,7 +40,11 @@ if [ "$task" = leak ]; then
 fi
 
 if [ $status -eq 0 ] && grep -q "DONE (PASS" "$dir/ct_$task.log"; then
-  echo "TEST $name PASS control equal for $depth cycles, $seconds s"
+  if grep -q "^$task: mode prove" formal/ct.sby; then
+    echo "TEST $name PASS control equal in every cycle, k-induction of length $depth, $seconds s"
+  else
+    echo "TEST $name PASS control equal for $depth cycles, $seconds s"
+  fi
   exit 0
 fi
 reason=$(grep -m1 -E "failed assertion|Assert failed|DONE \(|ERROR" "$dir/ct_$task.log" | sed 's/^SBY [0-9:]* //')
