@@ -4,8 +4,8 @@ The constant-time proof runs this program on two engines at WORD_BITS = 16. It
 applies every unit operation that the shipped programs apply to secret data:
 scalar blinding, signed Booth digits, the signed table scan and the select by a
 secret bit. The scalar multiplication takes the two top windows of the blinded
-scalar only, so that the whole program fits in the proof's depth. Every further
-window would repeat the loop body unchanged.
+scalar only. Every further window would repeat the loop body unchanged, and the
+proof holds for every cycle whatever the program's length.
 
 Public inputs are staged by the EC context map. Field 0 holds the curve
 constants, field 1 to 5 the table of 1..8 times the base point, packed as the

@@ -282,14 +282,30 @@ Each line is a failing test, a missed target or a feature not built yet.
   timing had not finished, and `synth-rot` has not been run. The
   constant table (57 entries of 1,024 bits) and the microcode ROM (7,064
   entries) grew with the new programs and have not been synthesized.
-- The constant-time proof is bounded at 12 cycles after reset
-  (`make formal-ct-ci` passes, about 5 CPU-minutes and under 1 GB). The
-  16-bit program runs 900 cycles, so the proof covers its first instructions
-  only, not the blinding, a whole window or the program's end.
-  `make formal-ct` (depth 920) cannot reach its depth and fails on its time
-  limit. `make formal-ct-leak` shows the proof failing on a planted leak in a
-  copy of the tree. Beyond the proof's depth, control equality is checked in
-  simulation only, by `test-ct-pair` on full-size engines.
+- The constant-time proof holds in every cycle of the 16-bit program
+  (`make formal-ct`, k-induction of length 1, 11 minutes of wall time and 9
+  CPU-minutes with the elaboration on a loaded machine, 0.7 GB). Two engines at
+  16-bit words and two lanes run the program of `rtl/ucode/ct_w16.py`
+  (blinding, Booth digits, the signed table scan and the select by a secret
+  bit) on equal public inputs and free secrets. Besides the control bundle,
+  every register of the two engines is asserted equal, except the data
+  registers listed in `formal/ct_data_regs.txt`, which are cut to free values.
+  The proof leaves out the following:
+  - Compares. The program makes none, and the harness asserts that none is
+    in flight. A program that compares public operands is not covered,
+    because the operand RAM contents are free.
+  - Power-up. The two copies are assumed to start alike, and undefined values
+    (reads past the 13-entry load queue of the multiplier) are tied to zero in
+    both.
+  - Configuration. It is reduced by parameter (12 multiplier slots of 16
+    words, no large slots, 64 RAM rows per bank), and the ROM holds the proof
+    program only.
+    The shipped programs are checked in simulation only, by `test-ct-pair` on
+    full-size engines.
+
+  `make formal-ct-ci` is still the bounded run of 12 cycles (593 s on a
+  loaded machine), and `make formal-ct-leak` finds the planted leak at step 1
+  of the same harness (19 s).
 - `flr_stages` and `tamper_stages` (`test-top-long`) were not run through
   make on this tree. The hang after an FLR during staging is fixed (the DMA
   dropped the B response of a reset function's completion write, and the
@@ -323,11 +339,18 @@ Each line is a failing test, a missed target or a feature not built yet.
   known.
 - Mutant survivors: rows 7, 21, 22, 23 and 31 (`dv/known_failures.txt`). Row
   32 replaced row 5, whose line the staging rewrite removed. `make
-  mutants-equiv` (outside CI) sets up a lock-step proof for each row, but
-  none is proved: 31 fails induction, 22 fails its base case on the
-  accumulator RAM read data, 23 is undecided and 7 has not been run. Row 21
-  cannot hold at the sequencer's ports because the tag order is visible there;
-  it and row 22 are waived by argument.
+  mutants-equiv` (outside CI) runs a lock-step k-induction for each row. Row
+  23 is proved equivalent at the ports of `msl_addsub_arith` (length 1, 237
+  s). Row 7 is proved equivalent at the ports of `msl_mmul_slots` (length 1,
+  39 s) under three assumptions of the slot protocol that nothing checks:
+  the issue, resolve and drain units never name a free slot. `make mutants`
+  still counts both rows as survivors. Row 31 is equivalent in the language
+  and in Verilator, which drop the write past the end of the array, but not
+  in the Yosys netlist, which writes an undefined value into entry 0. It can
+  therefore be neither killed in simulation nor proved. Row 21 cannot hold
+  at the sequencer's ports because the tag order is visible there, and row
+  22 fails its base case on the accumulator RAM read data. Both are waived
+  by argument.
 - `make ci` takes 40 minutes and 178 CPU-minutes on 8 cores, over the aim
   of 30 minutes. On 2 cores it is estimated, not measured, at 90 to 100
   minutes. The largest items are the `msl_pke` build (about 16 minutes of
