@@ -62,6 +62,15 @@ the 30 mutant rows as one scheduled make run, and ends with a line
 `make test`, `make mutants` and the test targets listed below. Verilator
 builds go through ccache, with the cache inside the build folder.
 
+In `make ci` every test that waits on a shared build (the `msl_pke`
+testbench, the dispatcher bench and the engine bench) and every mutant row
+runs in a sub-make of its own group, because make would otherwise start such
+a goal only after it had started every other goal. The sign, NIST-curve,
+X25519 and RSA benches at the engine ports are one Verilator build
+(`msl_engine_tb`), and `+bench=` picks the one that runs. A mutant row's
+bench is stopped at the first verdict that fails on the mutated copy and not
+on the tree.
+
 Targets outside `make ci`: `test-top-long`, `test-engine-rsa-4096`,
 `test-engine-rsa-long`, `test-engine-ec-sweep`, `test-engine-x25519-sweep`,
 `formal-ct`, `formal-ct-ci`, `formal-ct-leak`, `formal-ct-sim`,
@@ -118,10 +127,12 @@ OpenSSL; P-384, P-521, RSA-3072 and RSA-4096 jobs run there in
   rows are RAM (`msl_ram_1r1w`, tiled from `fakeregfile_128x64` on ASAP7)
   behind a registered slot pick, with valid bits per row, a same-edge bypass
   and a scrub after every clear. The 512-bit add/subtract unit forwards its
-  own results into dependent commands. The scalar unit blinds ECC scalars,
-  X25519 scalars and CRT exponents, recodes them into Booth digits, nibbles,
-  2-bit digits or single bits, and computes the 64-bit n' and low products
-  of the RSA key load. The operand RAM has two contexts, and the microcoded
+  own results into dependent commands. The add/subtract and scalar units
+  wipe every register that holds operands, digits, sums or results on the
+  clear at the end of a job and on an abort, and their checkers assert it.
+  The scalar unit blinds ECC scalars, X25519 scalars and CRT exponents,
+  recodes them into Booth digits, nibbles, 2-bit digits or single bits, and
+  computes the 64-bit n' and low products of the RSA key load. The operand RAM has two contexts, and the microcoded
   sequencer its scoreboard and status instructions (invalid input, rejected
   signature, branch on a public compare).
 - Programs, each with one fixed length per opcode and size: ECDSA sign,
@@ -151,7 +162,7 @@ OpenSSL; P-384, P-521, RSA-3072 and RSA-4096 jobs run there in
 | `test-engine-rsa`, `test-engine-rsa-4096` and `test-engine-rsa-long` (outside CI) | RSA key load, public and CRT sign at the engine ports against OpenSSL `BN_mod_exp`: one key per size and the edge values with refused keys at every size, one RSA-4096 sign, and 64 keys per size |
 | `test-seq`, `test-ucode-model`, `test-ucode-model-nist`, `test-ucode-model-rsa`, `test-ucode-model-x25519` | sequencer hazards, aborts and the fault check on the real units; every program's microcode on Python integers |
 | `test-mmul`, `test-mmul-w16` | the multiplier against OpenSSL BN at 256 to 4,096 bits, and at 16-bit words with two lanes: chains, bypass, aborts in every slot state, storage cleared after done and abort |
-| `test-addsub`, `test-addsub-w16`, `test-scalar`, `test-scalar-w16`, `test-opram` | the datapath units against Python integers |
+| `test-addsub`, `test-addsub-w16`, `test-scalar`, `test-scalar-w16`, `test-opram` | the datapath units against Python integers, and no residue of a job in the add/subtract and scalar units after the clear at its end and after an abort placed where an FLR or a tamper meets it |
 | `test-regs`, `test-qm`, `test-dma`, `test-entropy`, `test-dispatch`, `test-dispatch-one-engine`, `test-keystore` | the host units with models of their neighbours |
 | `test-ossl-dpi` | the OpenSSL DPI-C library against known answers |
 
@@ -163,8 +174,11 @@ cycle watchdog.
 `make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the
 tree and runs the row's unit bench. The rows are deliberate test bugs, 30
 one-line faults drawn with `shuf`, half in control logic. In the last CI run
-25 of the 30 rows were killed and 5 survived (rows 7, 21, 22, 23 and 31). The survivors are listed in `dv/known_failures.txt` with their
-reasons and count as known failures.
+25 of the 30 rows were killed and 5 survived (rows 7, 21, 22, 23 and 31).
+Row 23 has since been killed by the add/subtract unit's residue assertion
+(`python3 scripts/mutants.py run --ids 23`, test `test-addsub`). The other
+survivors are listed in `dv/known_failures.txt` with their reasons and count
+as known failures.
 
 ## Measured figures
 
@@ -337,28 +351,38 @@ Each line is a failing test, a missed target or a feature not built yet.
   trips `result_below_twice_modulus` in `msl_mmul_chk` in simulation; 16-word
   slots pass. Whether the checker or the multiplier is at fault is not
   known.
-- Mutant survivors: rows 7, 21, 22, 23 and 31 (`dv/known_failures.txt`). Row
-  32 replaced row 5, whose line the staging rewrite removed. `make
+- Mutant survivors: rows 7, 21, 22 and 31 (`dv/known_failures.txt`). Row 32
+  replaced row 5, whose line the staging rewrite removed. `make
   mutants-equiv` (outside CI) runs a lock-step k-induction for each row. Row
-  23 is proved equivalent at the ports of `msl_addsub_arith` (length 1, 237
-  s). Row 7 is proved equivalent at the ports of `msl_mmul_slots` (length 1,
-  39 s) under three assumptions of the slot protocol that nothing checks:
-  the issue, resolve and drain units never name a free slot. `make mutants`
-  still counts both rows as survivors. Row 31 is equivalent in the language
-  and in Verilator, which drop the write past the end of the array, but not
-  in the Yosys netlist, which writes an undefined value into entry 0. It can
-  therefore be neither killed in simulation nor proved. Row 21 cannot hold
-  at the sequencer's ports because the tag order is visible there, and row
-  22 fails its base case on the accumulator RAM read data. Both are waived
-  by argument.
-- `make ci` takes 40 minutes and 178 CPU-minutes on 8 cores, over the aim
-  of 30 minutes. On 2 cores it is estimated, not measured, at 90 to 100
-  minutes. The largest items are the `msl_pke` build (about 16 minutes of
-  wall time at 4 jobs), the Yosys elaboration, and the dispatcher bench,
-  whose build grew to several minutes because its 4,096-bit helpers land in
-  one generated function and which three dispatcher mutant rows rebuild
-  (about 7 minutes each). Five engine-level benches each build a whole
-  engine.
+  7 is proved equivalent at the ports of `msl_mmul_slots` (length 1, 39 s)
+  under three assumptions of the slot protocol that nothing checks: the
+  issue, resolve and drain units never name a free slot. `make mutants`
+  still counts it as a survivor. Row 23, since killed by `test-addsub`, is
+  also proved equivalent at the ports of `msl_addsub_arith` (length 1, 237 s
+  on the tree before the residue change). Row 31 is equivalent in the
+  language and in Verilator, which drop the write past the end of the array,
+  but not in the Yosys netlist, which writes an undefined value into entry
+  0. It can therefore be neither killed in simulation nor proved. Row 21
+  cannot hold at the sequencer's ports because the tag order is visible
+  there, and row 22 fails its base case on the accumulator RAM read data.
+  Both are waived by argument.
+- `make ci` took 40 minutes and 178 CPU-minutes on 8 cores in the last
+  measured run, over the aim of 30 minutes, and 16 of those minutes were
+  test-top waiting on make's goal order after the `msl_pke` build had ended.
+  The run has not been measured since the groups, the shared engine build,
+  the early mutant stop and the lighter bench builds went in. The 2-core
+  time is not measured: a clean-clone `.ci/run` on two cores of the shared
+  8-core machine, at a load of 27 to 34, was stopped after 48 minutes with
+  only `elab-dpu` finished (2,367 s wall, 1,031 CPU-s). The largest items
+  are the `msl_pke` build (about 16 minutes of wall time at 4 jobs and 36
+  CPU-minutes), its top-level runs (22 CPU-minutes), the Yosys elaboration
+  (about 10 of its 15 CPU-minutes are `check` on the five copies of
+  `msl_scalar`), and the dispatcher bench, which dispatcher mutant rows
+  rebuild. That bench's build has since been cut from 497 to 212
+  CPU-seconds (`make dispatch-bench` under `/usr/bin/time`, user plus
+  system), and the CI figures above predate the cut. Two builds of a whole
+  engine remain (the shared engine bench and `test-ct-pair` with two
+  engines), besides the sequencer bench and the root-of-trust build.
 - The testbench's READY figure counts from the previous reset release, so it
   overstates the time by about 9 cycles.
 - `make elab` reads each top with the engine's plain-port leaf modules as
