@@ -35,7 +35,9 @@ if [ "${TOP_TB_BUILD:-1}" = 1 ]; then
       exit 1
     fi
   done
-  if ! "$verilator" --binary --timing --assert -O2 -Wno-fatal -j "$jobs" --x-assign unique --x-initial unique \
+  # The build leaves the jobserver of a calling make, which hands it one job at a
+  # time while other goals run, and compiles with its own JOBS.
+  if ! env -u MAKEFLAGS -u MFLAGS "$verilator" --binary --timing --assert -O2 -Wno-fatal -j "$jobs" --x-assign unique --x-initial unique \
       -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1" -LDFLAGS -lcrypto -Irtl/pkg -Idv/common -Idv/tb --top-module msl_tb_top "${params[@]}" \
       --Mdir "$out/obj" -o msl_tb_top \
       -f rtl/msl_pke.f -f rtl/msl_pke_chk.f dv/common/msl_ossl_pkg.sv dv/common/msl_ossl_dpi.c dv/common/msl_ossl_point.c \
