@@ -62,7 +62,7 @@ while read -r goal bench; do
 done < <(sed -n 's/^\(ci-mutant[^:]*\): \(.*\)$/\1 \2/p' "$rules")
 
 # Longest first. A group takes the place of its first member.
-first=(test-top ci-check-elab-dpu test-rot test-engine-ec test-engine-rsa test-dispatch test-ct-pair
+first=(test-top ci-check-elab-dpu ci-check-formal-ct test-rot test-engine-ec test-engine-rsa test-dispatch test-ct-pair
   test-engine-sign test-seq test-dma test-mmul test-qm ci-check-elab-rot test-ucode-model-rsa
   test-ucode-model-nist test-engine-x25519 test-mmul-w16 test-regs test-opram test-addsub)
 ordered=("${first[@]}")
@@ -94,4 +94,4 @@ for name in "${!members[@]}"; do
 done >>"$rules"
 
 make --no-print-directory -k -j "$slots" -f Makefile -f "$rules" "${goals[@]}"
-python3 scripts/summary.py "$BUILD" "${lint[@]}" elab-dpu elab-rot $tests $mutants
+python3 scripts/summary.py "$BUILD" "${lint[@]}" elab-dpu elab-rot formal-ct $tests $mutants
