@@ -55,7 +55,12 @@ module msl_mmul_chk #(
     input logic                                                      drain_read_en,
     input logic              [                   3:0]                copy_read_row,
     input logic              [                   3:0]                drain_read_row,
-    input logic                                                      scrub_busy
+    input logic                                                      scrub_busy,
+    input logic                                                      clear_all,
+    input logic                                                      pick_valid,
+    input logic              [      SLOT_ID_BITS-1:0]                pick_slot,
+    input logic                                                      drain_done,
+    input logic              [      SLOT_ID_BITS-1:0]                drain_done_slot
 );
 
   import msl_pkg::*;
@@ -185,6 +190,20 @@ module msl_mmul_chk #(
   accumulator_bypass_taken :
   cover property (@(posedge clk) disable iff (!rst_n) acc_bypass);
 
+  // SLOT PROTOCOL
+  // The issue, resolve and drain units name only slots that hold a product.
+  pick_names_busy_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || clear_all)
+      pick_valid |-> slot_state_bits[pick_slot] != STATE_FREE);
+
+  resolve_names_busy_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || clear_all)
+      res_done |-> slot_state_bits[res_done_slot] != STATE_FREE);
+
+  drain_names_busy_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || clear_all)
+      drain_done |-> slot_state_bits[drain_done_slot] != STATE_FREE);
+
   // STORE PORTS
   // Each store has one write port and each result RAM one read port.
   copy_misses_loads :
@@ -259,5 +278,10 @@ bind msl_mmul msl_mmul_chk #(
     .drain_read_en(drain_read_en),
     .copy_read_row(copy_read_row),
     .drain_read_row(drain_read_row),
-    .scrub_busy(scrub_busy)
+    .scrub_busy(scrub_busy),
+    .clear_all(clear_all),
+    .pick_valid(pick_valid),
+    .pick_slot(pick_slot),
+    .drain_done(drain_done),
+    .drain_done_slot(drain_done_slot)
 );
