@@ -724,13 +724,13 @@ the slot is at its address below, and the slot is copied from there. Every
 word the program writes outside the map lies between addresses 344 and 863.
 
 The slot is written row by row in slot order, 8 words a row and the whole
-last row included, so the copy takes the same rows and cycles for every key
-of a size. The last row is made of words 144, 148, 149 and 150 and four zero
+last row included, so the reads and writes of the copy depend only on the
+size. The last row is made of words 144, 148, 149 and 150 and four zero
 words. The reservation of the slot is committed with the last word, and the
 job's completion follows the commit and the zeroization of the context. When
 the program ends with any other status, or the job is stopped by tamper or a
-function reset before the commit, the reservation is cancelled instead: the
-slot stays empty and can be loaded again. The outcomes are:
+function reset before the commit, the reservation is cancelled instead. The
+slot then stays empty and can be loaded again.
 
 .. list-table:: RSA KEY_LOAD outcomes
    :header-rows: 1

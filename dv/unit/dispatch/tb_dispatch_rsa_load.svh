@@ -220,6 +220,30 @@
       rsa_load(4, sizes[z], slot_t'(24 + z), 16'h01F4, STS_INVALID_INPUT, $sformatf("refused RSA KEY_LOAD size %0d", z));
       rsa_load(5, sizes[z], slot_t'(24 + z), 16'h01F1, STS_FAULT, $sformatf("RSA KEY_LOAD size %0d ending FAULT", z));
       rsa_load(6, sizes[z], slot_t'(24 + z), 16'h0101, STS_SUCCESS, $sformatf("RSA KEY_LOAD size %0d after a refusal", z));
+
+      // A bus error on the last field ends the load before the program
+      begin
+        logic timed_out;
+        big_t fields[7];
+        int starts;
+        starts = 0;
+        for (int e = 0; e < NUM_ENGINES; e++) starts += eng_starts[e];
+        rsa_load_input(sizes[z], 8'h44, 16'h0101, fields);
+        put_rsa_input(memory, sizes[z], fields);
+        rd_err_lo = LOAD_BASE + 64'(field_len(sizes[z]) + 4 + 2 * field_len(sizes[z]));
+        rd_err_hi = rd_err_lo;
+        submit_rsa_load(8, sizes[z], slot_t'(28 + z));
+        wait_end(8, timed_out);
+        check(!timed_out, "RSA KEY_LOAD with a bus error never ended");
+        expect_status(end_status_of[8], STS_DMA_ERROR, $sformatf("RSA KEY_LOAD size %0d with a bus error", z));
+        for (int e = 0; e < NUM_ENGINES; e++) starts -= eng_starts[e];
+        check(starts == 0, "RSA KEY_LOAD with a bus error started an engine");
+        rd_err_lo = '1;
+        rd_err_hi = '0;
+        expect_slot_empty(slot_t'(28 + z), "RSA KEY_LOAD with a bus error");
+        expect_contexts_clear("RSA KEY_LOAD with a bus error");
+        rsa_load(9, sizes[z], slot_t'(28 + z), 16'h0101, STS_SUCCESS, $sformatf("RSA KEY_LOAD size %0d after a bus error", z));
+      end
     end
     end_case("dispatch_rsa_load");
   endtask

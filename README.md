@@ -333,7 +333,7 @@ Each line is a failing test, a missed target or a feature not built yet.
   minutes. The largest items are the `msl_pke` build (about 16 minutes of
   wall time at 4 jobs), the Yosys elaboration, and the dispatcher bench,
   which three dispatcher mutant rows rebuild. That bench's build has since
-  been cut from 497 to 212 CPU-seconds (`make dispatch-bench` under
+  been cut from 497 to 214 CPU-seconds (`make dispatch-bench` under
   `/usr/bin/time`, user plus system), and the CI figures above predate the
   cut. Five engine-level benches each build a whole engine.
 - The testbench's READY figure counts from the previous reset release, so it
