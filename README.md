@@ -76,9 +76,7 @@ ccache and Python `cryptography`. `.ci/run` installs the last three.
 
 The DPU build stages, runs and unloads every opcode and size of the
 specification on any of `NUM_ENGINES` engines (1 to 4, default 4), with the
-private key inline in the input buffer or in a key slot, except KEY_LOAD of
-RSA keys. That one pair still completes NOT_SUPPORTED, so RSA_CRT_SIGN has no
-key slot to use at the top level and ends KEY_ACCESS. The root-of-trust build
+private key inline in the input buffer or in a key slot. The root-of-trust build
 runs the same jobs with keys loaded from fuses. At the top level, `test-top`
 runs P-256 sign, verify, key generation and ECDH, X25519, RSA_PUBLIC and
 the range-check refusals at every curve against the reference model and
@@ -104,7 +102,9 @@ OpenSSL; P-384, P-521, RSA-3072 and RSA-4096 jobs run there in
   supported exactly when the microcode ROM holds its program, staging of
   every opcode's fields into the EC and RSA context maps, X25519 byte order
   with the u mask and the scalar clamp, the RSA key copy from a slot into the
-  context, range checks while staging (inline d, verify r and s, point
+  context, RSA KEY_LOAD through a context with the slot written from the
+  context after the load program and the reservation cancelled on every
+  other end, range checks while staging (inline d, verify r and s, point
   coordinates below p, RSA m < N, RSA_PUBLIC e odd and above 1), entropy
   staging, double buffering, unload of one or two fields of any size, early
   ends, function reset and tamper. Each engine is scored by when a new job
@@ -251,14 +251,11 @@ the module inputs up to -4,674 through unbuffered slot-number fanout.
 
 Each line is a failing test, a missed target or a feature not built yet.
 
-- KEY_LOAD of RSA keys is not staged by the dispatcher and completes
-  NOT_SUPPORTED. The load programs run at the engine ports
-  (`test-engine-rsa`), but the dispatcher has no context run followed by a
-  copy from the context into the slot layout, with the slot reservation
-  released on every failure path. RSA_CRT_SIGN therefore has no key at the
-  top level and ends KEY_ACCESS. The top-level tests `top_rsa_sign`,
-  `top_rsa_pq`, `top_rsa_fault`, their Python checks and the RSA part of
-  `top_key_access` fail for this reason (`test-top`).
+- The top-level tests `top_rsa_sign`, `top_rsa_pq`, `top_rsa_fault`, their
+  Python checks and `top_key_access` need RSA KEY_LOAD, which the dispatcher
+  now runs (`test-dispatch`). They failed while it completed NOT_SUPPORTED
+  and have not been run since, so they stay listed until a `test-top` run
+  passes them.
 - RSA-2048 CRT sign takes 218,000 cycles against the target of 200,000
   (`test-engine-rsa`, case `rsa_sign_2048_budget`), the best figure after
   two attempts. The two interleaved chains wait 146 cycles from one product
