@@ -78,10 +78,12 @@ The DPU build stages, runs and unloads every opcode and size of the
 specification on any of `NUM_ENGINES` engines (1 to 4, default 4), with the
 private key inline in the input buffer or in a key slot. The root-of-trust build
 runs the same jobs with keys loaded from fuses. At the top level, `test-top`
-runs P-256 sign, verify, key generation and ECDH, X25519, RSA_PUBLIC and
-the range-check refusals at every curve against the reference model and
-OpenSSL; P-384, P-521, RSA-3072 and RSA-4096 jobs run there in
-`test-top-long`, which was not run on this tree.
+runs P-256 sign, verify, key generation and ECDH, X25519, RSA_PUBLIC, RSA
+KEY_LOAD and CRT sign at 2,048 bits (with the 2,047-bit modulus where p < q,
+refused keys and the verify-after-sign fault) and the range-check refusals
+at every curve against the reference model and OpenSSL; P-384, P-521,
+RSA-3072 and RSA-4096 jobs run there in `test-top-long`, which was not run
+on this tree.
 
 - Registers: 64 pages of 4 KiB, queue blocks live in the bound function's
   page, PF-only binding, weights, caps and key-slot commands, the accept and
@@ -251,11 +253,6 @@ the module inputs up to -4,674 through unbuffered slot-number fanout.
 
 Each line is a failing test, a missed target or a feature not built yet.
 
-- The top-level tests `top_rsa_sign`, `top_rsa_pq`, `top_rsa_fault`, their
-  Python checks and `top_key_access` need RSA KEY_LOAD, which the dispatcher
-  now runs (`test-dispatch`). They failed while it completed NOT_SUPPORTED
-  and have not been run since, so they stay listed until a `test-top` run
-  passes them.
 - RSA-2048 CRT sign takes 218,000 cycles against the target of 200,000
   (`test-engine-rsa`, case `rsa_sign_2048_budget`), the best figure after
   two attempts. The two interleaved chains wait 146 cycles from one product
