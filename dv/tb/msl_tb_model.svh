@@ -26,10 +26,6 @@ class msl_tb_model;
     reset();
   endfunction
 
-  // Every opcode and size pair of the table runs a program. Tests of the
-  // features set it, and the rest follow the programs the specification lists.
-  bit all_programs;
-
   // sizes allowed per opcode
   static function bit size_valid(bit [7:0] opcode, bit [7:0] size);
     case (opcode)
@@ -41,9 +37,9 @@ class msl_tb_model;
     endcase
   endfunction
 
+  // Every opcode and size pair of the table has a program
   function bit implemented(bit [7:0] opcode, bit [7:0] size);
-    if (all_programs) return 1;
-    return !(opcode == 8'h08 && is_rsa(size));  // RSA keys are not staged for KEY_LOAD yet
+    return 1;
   endfunction
 
   static function int field_bytes(bit [7:0] size);

@@ -231,7 +231,6 @@ endfunction
 task ct_start(msl_tb_ct_case cases[$], longint job_cycles);
   foreach (cases[i]) foreach (cases[i].words[w]) ent.words.push_back(cases[i].words[w]);
   if (!$test$plusargs("MAX_CYCLES")) max_cycles = 64'(cases.size() + 4) * job_cycles + 2_000_000;
-  model.all_programs = 1;
   start();
   host.setup_queue(CT_QUEUE, 0, 4, 0);
 endtask

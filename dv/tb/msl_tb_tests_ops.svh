@@ -27,7 +27,6 @@ bit ops_started;
 task ops_start();
   if (ops_started) return;
   ops_started = 1;
-  model.all_programs = 1;
   if (!$test$plusargs("MAX_CYCLES")) max_cycles = 40_000_000;
   start();
   host.setup_queue(OPS_QUEUE, 0, 3);

@@ -85,14 +85,14 @@ ccache and Python `cryptography`. `.ci/run` installs the last three.
 
 The DPU build stages, runs and unloads every opcode and size of the
 specification on any of `NUM_ENGINES` engines (1 to 4, default 4), with the
-private key inline in the input buffer or in a key slot, except KEY_LOAD of
-RSA keys. That one pair still completes NOT_SUPPORTED, so RSA_CRT_SIGN has no
-key slot to use at the top level and ends KEY_ACCESS. The root-of-trust build
+private key inline in the input buffer or in a key slot. The root-of-trust build
 runs the same jobs with keys loaded from fuses. At the top level, `test-top`
-runs P-256 sign, verify, key generation and ECDH, X25519, RSA_PUBLIC and
-the range-check refusals at every curve against the reference model and
-OpenSSL; P-384, P-521, RSA-3072 and RSA-4096 jobs run there in
-`test-top-long`, which was not run on this tree.
+runs P-256 sign, verify, key generation and ECDH, X25519, RSA_PUBLIC, RSA
+KEY_LOAD and CRT sign at 2,048 bits (with the 2,047-bit modulus where p < q,
+refused keys and the verify-after-sign fault) and the range-check refusals
+at every curve against the reference model and OpenSSL; P-384, P-521,
+RSA-3072 and RSA-4096 jobs run there in `test-top-long`, which was not run
+on this tree.
 
 - Registers: 64 pages of 4 KiB, queue blocks live in the bound function's
   page, PF-only binding, weights, caps and key-slot commands, the accept and
@@ -113,7 +113,9 @@ OpenSSL; P-384, P-521, RSA-3072 and RSA-4096 jobs run there in
   supported exactly when the microcode ROM holds its program, staging of
   every opcode's fields into the EC and RSA context maps, X25519 byte order
   with the u mask and the scalar clamp, the RSA key copy from a slot into the
-  context, range checks while staging (inline d, verify r and s, point
+  context, RSA KEY_LOAD through a context with the slot written from the
+  context after the load program and the reservation cancelled on every
+  other end, range checks while staging (inline d, verify r and s, point
   coordinates below p, RSA m < N, RSA_PUBLIC e odd and above 1), entropy
   staging, double buffering, unload of one or two fields of any size, early
   ends, function reset and tamper. Each engine is scored by when a new job
@@ -272,14 +274,6 @@ the module inputs up to -4,674 through unbuffered slot-number fanout.
 
 Each line is a failing test, a missed target or a feature not built yet.
 
-- KEY_LOAD of RSA keys is not staged by the dispatcher and completes
-  NOT_SUPPORTED. The load programs run at the engine ports
-  (`test-engine-rsa`), but the dispatcher has no context run followed by a
-  copy from the context into the slot layout, with the slot reservation
-  released on every failure path. RSA_CRT_SIGN therefore has no key at the
-  top level and ends KEY_ACCESS. The top-level tests `top_rsa_sign`,
-  `top_rsa_pq`, `top_rsa_fault`, their Python checks and the RSA part of
-  `top_key_access` fail for this reason (`test-top`).
 - RSA-2048 CRT sign takes 218,000 cycles against the target of 200,000
   (`test-engine-rsa`, case `rsa_sign_2048_budget`), the best figure after
   two attempts. The two interleaved chains wait 146 cycles from one product
@@ -365,9 +359,10 @@ Each line is a failing test, a missed target or a feature not built yet.
   replaced row 5, whose line the staging rewrite removed. `make
   mutants-equiv` (outside CI) runs a lock-step k-induction for each row. Row
   7 is proved equivalent at the ports of `msl_mmul_slots` (length 1, 39 s)
-  under three assumptions of the slot protocol that nothing checks: the
-  issue, resolve and drain units never name a free slot. `make mutants`
-  still counts it as a survivor. Row 23, since killed by `test-addsub`, is
+  under three assumptions of the slot protocol: the issue, resolve and drain
+  units never name a free slot. `msl_mmul_chk` asserts the three in
+  simulation (`test-mmul`); they are not proved. `make mutants` still counts
+  the row as a survivor. Row 23, since killed by `test-addsub`, is
   also proved equivalent at the ports of `msl_addsub_arith` (length 1, 237 s
   on the tree before the residue change). Row 31 is equivalent in the
   language and in Verilator, which drop the write past the end of the array,
@@ -388,7 +383,7 @@ Each line is a failing test, a missed target or a feature not built yet.
   CPU-minutes), its top-level runs (22 CPU-minutes), the Yosys elaboration
   (about 10 of its 15 CPU-minutes are `check` on the five copies of
   `msl_scalar`), and the dispatcher bench, which dispatcher mutant rows
-  rebuild. That bench's build has since been cut from 497 to 212
+  rebuild. That bench's build has since been cut from 497 to 214
   CPU-seconds (`make dispatch-bench` under `/usr/bin/time`, user plus
   system), and the CI figures above predate the cut. Two builds of a whole
   engine remain (the shared engine bench and `test-ct-pair` with two
