@@ -2,18 +2,82 @@
 // The same sixteen queues, keys and memory timing run at every engine count.
 // Completions come in rounds of up to four, so the rate is taken over a whole
 // number of rounds between the end of the first round and the start of the
-// last, where every engine has work waiting.
+// last, where every engine has work waiting. With +SCALING_LONG=n, four more
+// queues, one per function, hold n RSA_PUBLIC jobs at 4,096 bits each and are
+// rung ahead of the signs.
+localparam longint SIGN_PROGRAM_CYCLES = 50_000;
+localparam longint PUBLIC_4096_PROGRAM_CYCLES = 67_600;
+
+// RSA_PUBLIC at 4,096 bits, submitted without waiting for it
+function msl_tb_job long_job(int q, msl_tb_rsa_key key, output num_t result);
+  int f = sb.qs[q].func;
+  int length = key.field_bytes();
+  num_t m = random_below(key.n);
+  byte_queue_t in_bytes;
+  bit [63:0] in_addr;
+  bit [63:0] out_addr;
+  bit [7:0] status;
+  msl_tb_job job = new();
+  put_be(in_bytes, key.n, length);
+  put_be(in_bytes, num_t'(key.e), 4);
+  put_be(in_bytes, m, length);
+  in_addr = host.alloc(f, in_bytes.size());
+  out_addr = host.alloc(f, length);
+  job.desc = make_desc(8'h07, key.size, 0, 0, 32'(rng.next()), in_addr, in_bytes.size(), out_addr,
+                       length);
+  foreach (in_bytes[i]) mem.poke(in_addr + 64'(i), in_bytes[i]);
+  status = model.decode(job.desc, f);
+  if (status == 8'h00) status = msl_tb_model::rsa_public_status(key.n, key.e, m);
+  job.allowed.push_back(status);
+  result = ref_mod_exp(m, num_t'(key.e), key.n);
+  return job;
+endfunction
+
+// Engine cycles of a job inside [from, to], taking its run as the program
+// length before its first result write
+function longint busy_inside(msl_tb_job job, longint from, longint to);
+  longint length = job.is_sign ? SIGN_PROGRAM_CYCLES : PUBLIC_4096_PROGRAM_CYCLES;
+  longint run_end = job.first_result_cycle;
+  longint run_start = run_end - length;
+  if (run_end < 0) return 0;
+  if (run_start < from) run_start = from;
+  if (run_end > to) run_end = to;
+  return (run_end > run_start) ? run_end - run_start : 0;
+endfunction
+
 task t_scaling();
   int funcs[4] = '{0, 5, 17, 40};
   int per_queue = 2;
+  int long_per_queue = 0;
   msl_tb_job jobs[$];
+  msl_tb_job long_jobs[$];
+  num_t long_results[$];
   longint done_at[$];
+  longint busy;
   int first, last;
   real rate;
   void'($value$plusargs("SCALING_PER_QUEUE=%d", per_queue));
-  max_cycles = 64'(per_queue) * 16 * 70_000 + 200_000;
+  void'($value$plusargs("SCALING_LONG=%d", long_per_queue));
+  max_cycles = 64'(per_queue) * 16 * 70_000 + 64'(long_per_queue) * 4 * 90_000 + 200_000;
   start();
   for (int i = 0; i < 16; i++) host.setup_queue(3 * i + 1, funcs[i%4], 3, 1, 1, 4);
+
+  // long jobs first, at the head of their own queues
+  if (long_per_queue > 0) begin
+    msl_tb_rsa_key key = rsa_key("rsa4095");
+    for (int i = 0; i < 4; i++) host.setup_queue(50 + i, funcs[i], 3, 1, 1, 4);
+    for (int k = 0; k < long_per_queue; k++) begin
+      for (int i = 0; i < 4; i++) begin
+        num_t result;
+        msl_tb_job job = long_job(50 + i, key, result);
+        long_jobs.push_back(job);
+        long_results.push_back(result);
+        host.put_desc(50 + i, job);
+      end
+    end
+    for (int i = 0; i < 4; i++) host.ring(50 + i);
+  end
+
   for (int k = 0; k < per_queue; k++) begin
     for (int i = 0; i < 16; i++) begin
       msl_tb_job job = sign_job(3 * i + 1, random_key(), rng.wide256());
@@ -23,6 +87,7 @@ task t_scaling();
   end
   for (int i = 0; i < 16; i++) host.ring(3 * i + 1);
   host.wait_jobs(jobs, int'(max_cycles), "scaling");
+  host.wait_jobs(long_jobs, int'(max_cycles), "long jobs beside the signs");
 
   // Staging IDs name the engine, so a build cannot run on more engines than
   // it claims.
@@ -36,6 +101,18 @@ task t_scaling();
                            ));
     if (jobs[i].done && jobs[i].status == 8'h00) done_at.push_back(jobs[i].cpl_cycle);
   end
+
+  // results of the long jobs
+  foreach (long_jobs[i]) begin
+    int length = msl_tb_model::field_bytes(long_jobs[i].desc.size);
+    byte_queue_t out_bytes;
+    if (!long_jobs[i].done || long_jobs[i].status != 8'h00) continue;
+    for (int b = 0; b < length; b++)
+    out_bytes.push_back(mem.peek(long_jobs[i].desc.out_addr + 64'(b)));
+    if (get_be(out_bytes, 0, length) != long_results[i])
+      msl_tb_report::error($sformatf("%s: RSA_PUBLIC result differs", long_jobs[i].describe()));
+  end
+
   done_at.sort();
   first = 3;
   last  = first + 4 * ((done_at.size() - 5 - first) / 4);
@@ -45,9 +122,21 @@ task t_scaling();
         "scaling: %0d of %0d signs completed, too few to measure", done_at.size(), jobs.size()));
   end else begin
     rate = 1.0e6 * real'(last - first) / real'(done_at[last] - done_at[first]);
+    busy = 0;
+    foreach (jobs[i]) busy += busy_inside(jobs[i], done_at[first], done_at[last]);
+    foreach (long_jobs[i]) busy += busy_inside(long_jobs[i], done_at[first], done_at[last]);
+    if (long_per_queue > 0)
+      $display(
+          "MEASURE P-256 signs per million cycles beside %0d RSA_PUBLIC 4096 jobs at NUM_ENGINES=%0d: %0.2f (%0d completions in %0d cycles, %0d signs)",
+          long_jobs.size(), num_engines, rate, last - first, done_at[last] - done_at[first],
+          jobs.size());
+    else
+      $display(
+          "MEASURE P-256 signs per million cycles at NUM_ENGINES=%0d: %0.2f (%0d completions in %0d cycles, %0d signs)",
+          num_engines, rate, last - first, done_at[last] - done_at[first], jobs.size());
     $display(
-        "MEASURE P-256 signs per million cycles at NUM_ENGINES=%0d: %0.2f (%0d completions in %0d cycles, %0d signs)",
-        num_engines, rate, last - first, done_at[last] - done_at[first], jobs.size());
+        "MEASURE engine busy fraction over the same cycles at NUM_ENGINES=%0d: %0.3f (program length before each first result write)",
+        num_engines, real'(busy) / (real'(num_engines) * real'(done_at[last] - done_at[first])));
   end
   write_signatures("scaling");
   drain();
@@ -447,6 +536,7 @@ task t_flr_stages();
     msl_tb_job left[$];
     bit [63:0] both = (64'h1 << VICTIM) | (64'h1 << OTHER);
     string what = "two functions at once";
+    longint fall;
     others.delete();
     for (int k = 0; k < 2; k++) begin
       others.push_back(other_sign(8));
@@ -478,12 +568,10 @@ task t_flr_stages();
     cycles(2000);
     sb.qs[12].freeze(cycle + 1);
     ep.func_enable[OTHER] = 0;
-    begin
-      longint fall = cycle + 1;
-      cycles(1500);
-      if (requests_after(OTHER, fall + 100) != 0)
-        msl_tb_report::error($sformatf("%s: AXI request of the disabled function", what));
-    end
+    fall = cycle + 1;
+    cycles(1500);
+    if (requests_after(OTHER, fall + 100) != 0)
+      msl_tb_report::error($sformatf("%s: AXI request of the disabled function", what));
     foreach (left[i])
     if (left[i].fetched)
       msl_tb_report::error($sformatf("%s: %s fetched beyond the cap", what, left[i].describe()));
@@ -493,7 +581,8 @@ task t_flr_stages();
                     "CONFIG kept with the function disabled");
     for (int s = 1; s <= 3; s++)
     expect_slot(s, model.slot_status_low(s), "kept with the function disabled");
-    if (ep.flr_done_cycle[OTHER] > ep.flr_req_cycle[OTHER])
+    // The function had an FLR just before, so only a pulse after the fall counts
+    if (ep.flr_done_cycle[OTHER] >= fall)
       msl_tb_report::error("flr_done for a falling func_enable");
     check_untouched(job_a, what);
     job_a.dropped = 1;
@@ -505,6 +594,44 @@ task t_flr_stages();
                     32'h0001_0FFF, "SQ_HEAD after the dropped job");
     host.write(reg_addr(0, REG_FUNC_CAP + 4 * OTHER), 32'd16);
     host.wait_jobs(others, 400_000, "PF beside two FLRs");
+  end
+
+  // Two functions at once with slow memory behind every unit. The other
+  // function unloads with slow write responses and has its completion write
+  // behind them, and the victim stages with operand reads outstanding and
+  // fetches a descriptor from a slow ring. Resets are served one function at
+  // a time, so the other function's flr_done counts the victim's reset too.
+  begin
+    msl_tb_job job_a, job_b, job_c;
+    bit [63:0] both = (64'h1 << VICTIM) | (64'h1 << OTHER);
+    string what = "two functions at once, slow memory behind every unit";
+    slot_generations(both, generation);
+    mem.add_slow_write(buffers_of(OTHER), buffers_of(OTHER) + 64'h4000_0000, 700);
+    mem.add_slow_write(cq_base_of(OTHER, 12), cq_base_of(OTHER, 12) + 64'h1000, 700);
+    job_a = victim(sign_job(12, random_key(), rng.wide256()));
+    host.submit(12, job_a);
+    wait_until_result(job_a, what);
+    mem.add_slow(buffers_of(f), buffers_of(f) + 64'h4000_0000, 700);
+    mem.add_slow(sq_base_of(f, 6), sq_base_of(f, 6) + 64'h1000, 700);
+    job_b = victim(sign_job(5, random_key(), rng.wide256()));
+    host.submit(5, job_b);
+    job_c = victim(sign_job(6, random_key(), rng.wide256()));
+    host.submit(6, job_c);
+    wait_until_staged(job_b, what);
+    cycles(50);
+    if (mem.reads_open(job_b.desc.in_addr, job_b.desc.in_addr + 64'd64) == 0)
+      msl_tb_report::error($sformatf("%s: no operand read open at the FLR", what));
+    if (mem.writes_open(job_a.desc.out_addr, job_a.desc.out_addr + 64'd64) == 0)
+      msl_tb_report::error($sformatf("%s: no result write open at the FLR", what));
+    if (mem.reads_open(sq_base_of(f, 6), sq_base_of(f, 6) + 64'h1000) == 0)
+      msl_tb_report::error($sformatf("%s: no descriptor read open at the FLR", what));
+    reset_functions(both, what);
+    mem.slow_rules.delete();
+    mem.slow_wr_rules.delete();
+    check_after_reset(both, generation, what);
+    check_untouched(job_b, what);
+    check_untouched(job_c, what);
+    victim_again(what);
   end
 
   // the PF, with jobs of every function in flight
@@ -544,6 +671,9 @@ task t_flr_stages();
     int taken;
     msl_tb_job jobs[$];
     string what = $sformatf("first cycle after reset, %0d cycles after rst_n rises", delay);
+    // Interrupts of the jobs just finished are taken first, because the
+    // scoreboard forgets their queues at the reset
+    cycles(20);
     ep.release_flr = (delay == 0) ? (64'h1 << VICTIM) : ((64'h1 << VICTIM) | 64'h1);
     ep.release_flr_delay = delay;
     reset_dut(8);

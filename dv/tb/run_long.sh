@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Long top-level runs: the four-engine build takes every listed test, and the
-# scaling test runs again on a one-engine build to give the ratio.
+# scaling test runs again on a one-engine build to give the ratio, and on the
+# four-engine build beside RSA_PUBLIC jobs at the head of four more queues.
 set -u
 top=$1
 single=$2
@@ -30,3 +31,21 @@ awk -v four="$four" -v one="$one" 'BEGIN {
   if (ratio >= 3.6) print "TEST top_scaling_ratio PASS"
   else printf "TEST top_scaling_ratio FAIL ratio %.3f below 3.6\n", ratio
 }'
+
+# signs beside long jobs, in a folder of its own so the signature file stays
+mixed="$top/mixed"
+mkdir -p "$mixed"
+rm -f "$mixed/top_scaling_signatures.txt"
+timeout "${TOP_TB_TIMEOUT:-900}" "$top/obj/msl_tb_top" +TEST=scaling +SCALING_LONG=2 +SEED="$seed" \
+  +OUT="$mixed" +verilator+rand+reset+2 +verilator+seed+"$seed" >"$top/logs/scaling_mixed.log" 2>&1
+status=$?
+if [ $status -eq 124 ]; then
+  echo "TEST top_scaling_mixed FAIL time-out"
+elif [ $status -ne 0 ]; then
+  echo "TEST top_scaling_mixed FAIL exit status $status"
+elif ! grep -q '^TEST top_scaling ' "$top/logs/scaling_mixed.log"; then
+  echo "TEST top_scaling_mixed FAIL no verdict printed"
+fi
+grep -E '^(TEST|MEASURE)' "$top/logs/scaling_mixed.log" | sed 's/^TEST top_scaling /TEST top_scaling_mixed /'
+grep -E '^ERROR' "$top/logs/scaling_mixed.log" | head -5
+python3 dv/scripts/check_signatures.py --name top_scaling_mixed_python_verify "$mixed/top_scaling_signatures.txt"
