@@ -189,9 +189,10 @@ as known failures.
 | AXI request sequence of a P-256 sign over keys | identical | identical | `test-top` (ctime) |
 | Control and handshakes of two engines signing different keys | equal every cycle | equal over 6 pairs (random keys, d = 1, n - 1, n - 2, all-ones and all-zero entropy) | `test-ct-pair` |
 | P-256 sign, root-of-trust build, dispatch to done | same as the DPU build | 50,000 cycles, spread 0 over 9 runs | `test-rot` |
-| Four engines over one, P-256 signs from 16 queues on 4 functions | at least 3.6 | 4.00: 80.00 and 20.00 signs per million cycles, every signature checked, on the previous tree | `test-top-long` (scaling) |
+| Four engines over one, P-256 signs from 16 queues on 4 functions | at least 3.6 | 4.00: 80.00 and 20.00 signs per million cycles, engines busy over the whole window, every signature checked | `test-top-long` (scaling) |
+| P-256 signs beside 8 RSA_PUBLIC 4096 jobs rung ahead of them on four more queues, 4 engines | none | 80.00 signs per million cycles and engines busy over the whole window, every result and signature checked; the long jobs ran first on all four engines, so the window hardly overlaps them | `test-top-long` (scaling_mixed) |
 | Jobs per million cycles with model engines of 6,600 cycles, 4 and 1 engines | none | 603 and 151 (ratio 3.99) | `test-dispatch`, `test-dispatch-one-engine` |
-| `flr_done` after `flr_req`, worst over the job stages | within 2,000 cycles | 784 cycles (staging with operand reads outstanding) over the stages that completed on the previous tree; not re-run on this tree, see known issues | `test-top-long` (flr_stages) |
+| `flr_done` after `flr_req`, worst over the job stages | within 2,000 cycles | 857 cycles (the second of two functions reset at once); 794 for staging with operand reads outstanding | `test-top-long` (flr_stages) |
 | Dispatcher function-reset acknowledgement, worst over running, staged and queued jobs, and unloading with write data held 1,000 cycles | within 2,000 cycles | 389, 1,141 | `test-dispatch` |
 | RSA-2048 CRT sign, start to done, one engine | at most 200,000 cycles, zero spread | 218,000 cycles, spread 0 over 9 jobs | `test-engine-rsa` |
 | RSA-3072 CRT sign, start to done | zero spread | 816,500 cycles, spread 0 | `test-engine-rsa` |
@@ -295,21 +296,26 @@ Each line is a failing test, a missed target or a feature not built yet.
   limit. `make formal-ct-leak` shows the proof failing on a planted leak in a
   copy of the tree. Beyond the proof's depth, control equality is checked in
   simulation only, by `test-ct-pair` on full-size engines.
-- `flr_stages` and `tamper_stages` (`test-top-long`) were not run through
-  make on this tree. The hang after an FLR during staging is fixed (the DMA
-  dropped the B response of a reset function's completion write, and the
-  queue manager stayed one response behind), and `tamper_stages` passed on a
-  build of this tree run by hand, but the `flr_stages` cases of two
-  functions at once, a falling `func_enable`, the PF and an FLR in the first
-  cycle after reset have not been seen to pass. The worst `flr_done` figure
-  in the table comes from the previous tree.
-- Two FLRs at once are served one after the other, because the reset bus
-  carries one function. With slow memory the second one's `flr_done` could
-  pass 2,000 cycles. Not measured.
-- The four-engine scaling figure (4.00) was measured on the previous tree
-  and has not been re-run since the DMA, queue manager and dispatcher
-  changes. Mixed RSA-4096 and P-256 traffic across queues has not been
-  measured, because RSA signs cannot be loaded at the top level.
+- `flr_stages` (`test-top-long`) failed on this tree with three errors,
+  all in the testbench. The check that a falling `func_enable` raises no
+  `flr_done` took the `flr_done` of the function's FLR just before it, and
+  two interrupts that fired in the cycle the testbench asserted reset were
+  scored against queues it had already cleared. Both checks are fixed, but
+  the fixed test has not been run, because the four-engine build takes
+  about 90 minutes on the shared machine. Every stage of the test ran, and
+  every `flr_done` came within 857 cycles. `tamper_stages` passes.
+- Two FLRs at once are still served one after the other, because the reset
+  bus carries one function. The queue manager writes no completion for a
+  function whose reset waits its turn. With slow memory behind every unit
+  the second `flr_done` came 817 cycles after its request (`flr_stages`).
+  Each further function reset at the same time adds one reset time, so
+  more than two at once have not been shown to stay under 2,000 cycles.
+- Mixed RSA-4096 and P-256 traffic across queues is measured with
+  RSA_PUBLIC at 4,096 bits as the long job, because RSA signs cannot be
+  loaded at the top level yet. The long jobs are rung ahead of the signs,
+  so they take all four engines first and the measured window holds the
+  signs alone. A run with the long jobs rung between the signs has not
+  been made.
 - The P-384 and P-521 programs use subroutines to fit the ROM and are slower
   than the P-256 ones. The P-384 lengths have about 4 % margin over the
   measured end of work. P-521 runs at the engine level only in
