@@ -188,16 +188,19 @@ as known failures.
 |---|---|---|---|
 | P-256 ECDSA sign, dispatch to done, one engine | at most 60,000 cycles, zero spread | 50,000 cycles, spread 0 over 77 jobs (64 random keys and the edge values) | `test-engine-sign` |
 | P-256 signatures checked by Python `cryptography` | every signature | 76 of 76 | `test-engine-sign` |
-| P-256 sign program, end of work before padding | none | 41,966 cycles | `test-seq` |
-| P-256 ECDSA verify, start to done, one engine | at most 120,000 cycles | 78,000 cycles, spread 0 over 16 jobs (end of work 72,039) | `test-engine-ec` |
+| P-256 sign program, end of work before padding | none | 41,915 cycles | `test-seq` |
+| P-256 ECDSA verify, start to done, one engine | at most 120,000 cycles | 78,000 cycles, spread 0 over 16 jobs (end of work 71,982) | `test-engine-ec` |
 | P-256 key generation and ECDH, start to done | zero spread | 44,000 and 86,000 cycles, spread 0 over 9 and 13 jobs | `test-engine-ec` |
 | P-384 sign, verify, key generation and ECDH, start to done | zero spread | 260,000, 200,000, 190,000 and 190,000 cycles, spread 0 | `test-engine-ec` |
 | P-521 sign, verify, key generation and ECDH, start to done | zero spread | 600,000, 900,000, 530,000 and 530,000 cycles, spread 0 | `test-engine-ec` |
-| P-256 verify, key generation and ECDH over 64 random keys | zero spread | spread 0 over 142, 72 and 76 jobs | `test-engine-ec-sweep ENGINE_EC_SIZES=p256` |
-| X25519, start to done, one engine | zero spread | 115,000 cycles, spread 0 over 17 jobs (end of work 110,286) | `test-engine-x25519` |
+| P-256 verify, key generation and ECDH over 64 random keys | zero spread | spread 0 over 142, 72 and 76 jobs | `test-engine-ec-sweep ENGINE_EC_SWEEP_SIZES=p256` |
+| P-384 sign, verify, key generation and ECDH over 64 random keys and the edge values | zero spread | 260,000, 200,000, 190,000 and 190,000 cycles, spread 0 over 73, 142, 72 and 76 jobs, on the tree before the multiplier's RAM rows | `test-engine-ec-sweep ENGINE_EC_SWEEP_SIZES=p384` |
+| X25519, start to done, one engine | zero spread | 115,000 cycles, spread 0 over 17 jobs (end of work 110,274) | `test-engine-x25519` |
 | X25519 over 64 random keys and the edge values | zero spread | 115,000 cycles, spread 0 over 103 jobs | `test-engine-x25519-sweep` |
 | P-256 sign at the ports, first operand read to first result write | at most 60,000 cycles, zero spread | 50,036 cycles, spread 0 over the 8 edge keys and 2 random keys | `test-top` (ctime) |
 | AXI request sequence of a P-256 sign over keys | identical | identical | `test-top` (ctime) |
+| Other secret operations at the ports, first operand read to first result write, 2 random keys and the short edge set in CI | zero spread, identical AXI request sequences | P-384 sign 260,039 (2 jobs), P-256 ECDH 86,032 (4), P-256 keygen 44,024 (4), X25519 115,028 (4), RSA-2048 public 18,785 (6), each with one request sequence | `test-top` (ct_sign_p384, ct_ecdh, ct_keygen, ct_x25519, ct_rsa_public) |
+| The same over 64 random keys and every edge value | zero spread, identical AXI request sequences | RSA-2048 public 18,785 over 68 jobs and P-256 keygen 44,024 over 70 jobs; the other sweeps have not been run | `test-top-long` (ct_rsa_public, ct_keygen) |
 | Control and handshakes of two engines signing different keys | equal every cycle | equal over 6 pairs (random keys, d = 1, n - 1, n - 2, all-ones and all-zero entropy) | `test-ct-pair` |
 | P-256 sign, root-of-trust build, dispatch to done | same as the DPU build | 50,000 cycles, spread 0 over 9 runs | `test-rot` |
 | Four engines over one, P-256 signs from 16 queues on 4 functions | at least 3.6 | 4.00: 80.00 and 20.00 signs per million cycles, engines busy over the whole window, every signature checked | `test-top-long` (scaling) |
@@ -207,6 +210,7 @@ as known failures.
 | Dispatcher function-reset acknowledgement, worst over running, staged and queued jobs, and unloading with write data held 1,000 cycles | within 2,000 cycles | 389, 1,141 | `test-dispatch` |
 | RSA-2048 CRT sign, start to done, one engine | at most 200,000 cycles, zero spread | 218,000 cycles, spread 0 over 9 jobs | `test-engine-rsa` |
 | RSA-3072 CRT sign, start to done | zero spread | 816,500 cycles, spread 0 | `test-engine-rsa` |
+| RSA KEY_LOAD, public and CRT sign over 64 random keys at 2,048, 3,072 and 4,096 bits | zero spread | 9,000 / 18,700 / 218,000, 15,000 / 38,800 / 816,500 and 24,500 / 67,600 / 1,577,500 cycles, spread 0 over 64 jobs each, 192 signatures checked by Python, on the tree before the multiplier's RAM rows | `test-engine-rsa-long` |
 | RSA-4096 CRT sign, start to done | zero spread | 1,577,500 cycles (one job) | `test-engine-rsa-4096` |
 | RSA public at 2,048, 3,072 and 4,096 bits, start to done | zero spread | 18,700, 38,800 and 67,600 cycles, spread 0 | `test-engine-rsa` |
 | RSA KEY_LOAD at 2,048, 3,072 and 4,096 bits, start to done | zero spread | 9,000, 15,000 and 24,500 cycles, spread 0, five refused keys per size | `test-engine-rsa` |
@@ -250,7 +254,8 @@ rather than logic depth. All figures are ASAP7 RVT at the slow corner with a
 | `msl_scalar` | 49,063 | 7,004 | none | -105,081 (unplaced) | `synth-engine` |
 | `msl_opram` | 39,037 | 2,080 | 16 `fakeregfile_128x64` | -49,323 (unplaced) | `synth-engine` |
 | `msl_engine` whole | 1,166,304 | 98,620 | 42 `fakeregfile_128x64` | -1,063,765 (unplaced) | `synth-engine` |
-| `msl_pke` whole, four engines, on the tree before this one's multiplier split and new programs | 4,941,853 | 434,904 | 168 `fakeregfile_128x64`, 16 `fakeram7_256x256` | not timed (static timing of the netlist had not finished) | `synth-pke` (8,350 s, 6.7 GB) |
+| `msl_pke` whole, four engines, on the tree before this one's multiplier split and new programs | 4,941,853 | 434,904 | 168 `fakeregfile_128x64`, 16 `fakeram7_256x256` | not timed (static timing took 11.5 GB in its first 3 minutes and was stopped on the shared machine) | `synth-pke` (8,350 s, 6.7 GB) |
+| `msl_pke_rot` whole, one engine, on the tree before the multiplier's RAM rows and the RSA key load | 1,293,279 | 117,107 | 46 `fakeregfile_128x64`, 16 `fakeram7_256x256` | -915,196 (unplaced; an unbuffered multiplier copy-to-store net) | `synth-rot` (3,342 s, 6.6 GB) |
 | `msl_dma` placed, with the flow's repair | 38,792 | 6,746 | none | 0 (met, worst path 516 ps slack) | `pnr-engine PNR_DESIGN=msl_dma` |
 
 The unit rows above were synthesized on the previous tree, before this
@@ -298,9 +303,10 @@ Each line is a failing test, a missed target or a feature not built yet.
   of the tree from before this tree's multiplier split and new programs
   (4.9 million cells, 434,904 flops, 2.3 hours and 6.7 GB; a first run was
   stopped by the out-of-memory killer on the shared machine), but its static
-  timing had not finished, and `synth-rot` has not been run. The
-  constant table (57 entries of 1,024 bits) and the microcode ROM (7,064
-  entries) grew with the new programs and have not been synthesized.
+  timing has not been completed. `make synth-rot` finished on the tree
+  before the multiplier's RAM rows (1.3 million cells, 56 minutes, 6.6 GB),
+  and it holds the grown constant table and microcode ROM. Neither build has
+  been synthesized since the multiplier's A and result rows moved to RAM.
 - The constant-time proof holds in every cycle of the 16-bit program
   (`make formal-ct`, k-induction of length 1, 11 minutes of wall time and 9
   CPU-minutes with the elaboration on a loaded machine, 0.7 GB). Two engines at
