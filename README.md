@@ -206,9 +206,10 @@ as known failures.
 | Four engines over one, P-256 signs from 16 queues on 4 functions | at least 3.6 | 4.00: 80.00 and 20.00 signs per million cycles, engines busy over the whole window, every signature checked | `test-top-long` (scaling) |
 | P-256 signs beside 8 RSA_PUBLIC 4096 jobs rung ahead of them on four more queues, 4 engines | none | 80.00 signs per million cycles and engines busy over the whole window, every result and signature checked; the long jobs ran first on all four engines, so the window hardly overlaps them | `test-top-long` (scaling_mixed) |
 | Jobs per million cycles with model engines of 6,600 cycles, 4 and 1 engines | none | 603 and 151 (ratio 3.99) | `test-dispatch`, `test-dispatch-one-engine` |
-| `flr_done` after `flr_req`, worst over the job stages | within 2,000 cycles | 857 cycles (the second of two functions reset at once); 794 for staging with operand reads outstanding | `test-top-long` (flr_stages) |
+| `flr_done` after `flr_req`, worst over the job stages | within 2,000 cycles | 857 cycles (the second of two functions reset at once); 794 for staging with operand reads outstanding; `tamper_stages` and `rsa_short` pass on the same build | `test-top-long` (flr_stages) |
 | Dispatcher function-reset acknowledgement, worst over running, staged and queued jobs, and unloading with write data held 1,000 cycles | within 2,000 cycles | 389, 1,141 | `test-dispatch` |
 | RSA-2048 CRT sign, start to done, one engine | at most 200,000 cycles, zero spread | 218,000 cycles, spread 0 over 9 jobs | `test-engine-rsa` |
+| RSA-2048 CRT sign at the ports, key from a slot loaded by RSA KEY_LOAD | zero spread, identical AXI request sequences | 218,053 cycles first operand read to first result write, 218,324 doorbell to completion, spread 0 over 2 jobs | `test-top` (ct_rsa_sign) |
 | RSA-3072 CRT sign, start to done | zero spread | 816,500 cycles, spread 0 | `test-engine-rsa` |
 | RSA KEY_LOAD, public and CRT sign over 64 random keys at 2,048, 3,072 and 4,096 bits | zero spread | 9,000 / 18,700 / 218,000, 15,000 / 38,800 / 816,500 and 24,500 / 67,600 / 1,577,500 cycles, spread 0 over 64 jobs each, 192 signatures checked by Python, on the tree before the multiplier's RAM rows | `test-engine-rsa-long` |
 | RSA-4096 CRT sign, start to done | zero spread | 1,577,500 cycles (one job) | `test-engine-rsa-4096` |
@@ -226,7 +227,7 @@ as known failures.
 | Zeroization of all 32 full slots (command, PF FLR) | at most 512 cycles | 387, 391 | `test-keystore` |
 | READY after reset | at most 1,024 cycles | 399, counted from the previous reset release (about 9 cycles early) | `test-pke-smoke` |
 | Reads and writes outstanding on AXI | 16 and 8 | 16 and 8 | `test-dma` |
-| `make ci` on 8 cores, from a clean clone | aim 30 minutes | 40 minutes wall (2,378 s) and 178 CPU-minutes, clean clone and empty HOME, with a synthesis sharing the machine; 3,362 verdicts passed, 14 known failures | `.ci/run` |
+| `make ci` on 8 cores, from a clean clone | aim 30 minutes | 37 minutes wall (2,221 s) and about 157 CPU-minutes (sum over the checks), clean clone and empty HOME, with three top-level simulations and a proof run sharing the machine; 3,407 verdicts passed, the 7 known failures and `formal-ct`, whose list of data registers was then completed (see known issues) | `.ci/run` |
 
 The P-256 sign program is padded to a fixed 50,000 cycles, so the count
 cannot depend on when the work ends. The blinded scalar is split into three
@@ -328,17 +329,11 @@ Each line is a failing test, a missed target or a feature not built yet.
     The shipped programs are checked in simulation only, by `test-ct-pair` on
     full-size engines.
 
-  `make formal-ct-ci` is still the bounded run of 12 cycles (593 s on a
-  loaded machine), and `make formal-ct-leak` finds the planted leak at step 1
-  of the same harness (19 s).
-- `flr_stages` (`test-top-long`) failed on this tree with three errors,
-  all in the testbench. The check that a falling `func_enable` raises no
-  `flr_done` took the `flr_done` of the function's FLR just before it, and
-  two interrupts that fired in the cycle the testbench asserted reset were
-  scored against queues it had already cleared. Both checks are fixed, but
-  the fixed test has not been run, because the four-engine build takes
-  about 90 minutes on the shared machine. Every stage of the test ran, and
-  every `flr_done` came within 857 cycles. `tamper_stages` passes.
+  `make ci` runs `formal-ct`. `make formal-ct-ci` is still the bounded run
+  of 12 cycles (593 s on a loaded machine), and `make formal-ct-leak` finds
+  the planted leak at step 1 of the same harness (19 s). The list of data
+  registers names registers of the RTL by path, so a unit change that adds
+  a data register makes the proof fail until the list names it.
 - Two FLRs at once are still served one after the other, because the reset
   bus carries one function. The queue manager writes no completion for a
   function whose reset waits its turn. With slow memory behind every unit
@@ -346,8 +341,9 @@ Each line is a failing test, a missed target or a feature not built yet.
   Each further function reset at the same time adds one reset time, so
   more than two at once have not been shown to stay under 2,000 cycles.
 - Mixed RSA-4096 and P-256 traffic across queues is measured with
-  RSA_PUBLIC at 4,096 bits as the long job, because RSA signs cannot be
-  loaded at the top level yet. The long jobs are rung ahead of the signs,
+  RSA_PUBLIC at 4,096 bits as the long job. RSA signs can now be loaded at
+  the top level, but the mixed run has not been repeated with RSA-4096
+  signs. The long jobs are rung ahead of the signs,
   so they take all four engines first and the measured window holds the
   signs alone. A run with the long jobs rung between the signs has not
   been made.
@@ -383,23 +379,16 @@ Each line is a failing test, a missed target or a feature not built yet.
   cannot hold at the sequencer's ports because the tag order is visible
   there, and row 22 fails its base case on the accumulator RAM read data.
   Both are waived by argument.
-- `make ci` took 40 minutes and 178 CPU-minutes on 8 cores in the last
-  measured run, over the aim of 30 minutes, and 16 of those minutes were
-  test-top waiting on make's goal order after the `msl_pke` build had ended.
-  The run has not been measured since the groups, the shared engine build,
-  the early mutant stop and the lighter bench builds went in. The 2-core
-  time is not measured: a clean-clone `.ci/run` on two cores of the shared
-  8-core machine, at a load of 27 to 34, was stopped after 48 minutes with
-  only `elab-dpu` finished (2,367 s wall, 1,031 CPU-s). The largest items
-  are the `msl_pke` build (about 16 minutes of wall time at 4 jobs and 36
-  CPU-minutes), its top-level runs (22 CPU-minutes), the Yosys elaboration
-  (about 10 of its 15 CPU-minutes are `check` on the five copies of
-  `msl_scalar`), and the dispatcher bench, which dispatcher mutant rows
-  rebuild. That bench's build has since been cut from 497 to 214
-  CPU-seconds (`make dispatch-bench` under `/usr/bin/time`, user plus
-  system), and the CI figures above predate the cut. Two builds of a whole
-  engine remain (the shared engine bench and `test-ct-pair` with two
-  engines), besides the sequencer bench and the root-of-trust build.
+- `make ci` took 37 minutes on 8 cores in the last clean-clone run, over
+  the aim of 30 minutes. The machine ran about four cores' worth of work on
+  average, because most checks after the builds are single-threaded
+  simulations that each hold a two-job slot; the longest are the engine
+  benches (`test-engine-ec` 854 s and `test-engine-rsa` 819 s of wall time),
+  and the `msl_pke` run of `test-top` took 55 CPU-minutes with its new
+  constant-time sweeps. The 2-core time is not measured: a clean-clone
+  `.ci/run` on two cores of the shared 8-core machine, at a load of 27 to
+  34, was stopped after 48 minutes with only `elab-dpu` finished. With about
+  157 CPU-minutes of checks it is expected near 80 minutes on two cores.
 - The testbench's READY figure counts from the previous reset release, so it
   overstates the time by about 9 cycles.
 - `make elab` reads each top with the engine's plain-port leaf modules as
