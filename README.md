@@ -227,7 +227,7 @@ as known failures.
 | Zeroization of all 32 full slots (command, PF FLR) | at most 512 cycles | 387, 391 | `test-keystore` |
 | READY after reset | at most 1,024 cycles | 399, counted from the previous reset release (about 9 cycles early) | `test-pke-smoke` |
 | Reads and writes outstanding on AXI | 16 and 8 | 16 and 8 | `test-dma` |
-| `make ci` on 8 cores, from a clean clone | aim 30 minutes | 37 minutes wall (2,221 s) and about 157 CPU-minutes (sum over the checks), clean clone and empty HOME, with three top-level simulations and a proof run sharing the machine; 3,407 verdicts passed, the 7 known failures and `formal-ct`, whose list of data registers was then completed (see known issues) | `.ci/run` |
+| `make ci` on 8 cores, from a clean clone | aim 30 minutes | 36 minutes wall (2,145 s) and 196 CPU-minutes (user plus system), clean clone and empty HOME; 3,409 verdicts passed, the 7 known failures | `.ci/run` |
 
 The P-256 sign program is padded to a fixed 50,000 cycles, so the count
 cannot depend on when the work ends. The blinded scalar is split into three
@@ -379,7 +379,7 @@ Each line is a failing test, a missed target or a feature not built yet.
   cannot hold at the sequencer's ports because the tag order is visible
   there, and row 22 fails its base case on the accumulator RAM read data.
   Both are waived by argument.
-- `make ci` took 37 minutes on 8 cores in the last clean-clone run, over
+- `make ci` took 36 minutes on 8 cores in the last clean-clone run, over
   the aim of 30 minutes. The machine ran about four cores' worth of work on
   average, because most checks after the builds are single-threaded
   simulations that each hold a two-job slot; the longest are the engine
@@ -387,8 +387,9 @@ Each line is a failing test, a missed target or a feature not built yet.
   and the `msl_pke` run of `test-top` took 55 CPU-minutes with its new
   constant-time sweeps. The 2-core time is not measured: a clean-clone
   `.ci/run` on two cores of the shared 8-core machine, at a load of 27 to
-  34, was stopped after 48 minutes with only `elab-dpu` finished. With about
-  157 CPU-minutes of checks it is expected near 80 minutes on two cores.
+  34, was stopped after 48 minutes with only `elab-dpu` finished. With 196
+  CPU-minutes it is expected near 100 minutes on two cores, close to the
+  120-minute limit.
 - The testbench's READY figure counts from the previous reset release, so it
   overstates the time by about 9 cycles.
 - `make elab` reads each top with the engine's plain-port leaf modules as
