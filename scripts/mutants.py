@@ -161,6 +161,30 @@ def build_failure(work, text):
     return bool(re.search(compile_error, text + build_logs, re.M)) or "exit status 127" in text
 
 
+def group_seconds(group):
+    """User and system seconds of every live process of a process group, with its reaped children."""
+    ticks = 0
+    for entry in Path("/proc").iterdir():
+        if not entry.name.isdigit():
+            continue
+        try:
+            fields = (entry / "stat").read_text().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        if int(fields[2]) == group:
+            ticks += sum(int(f) for f in fields[11:15])
+    return ticks / os.sysconf("SC_CLK_TCK")
+
+
+def cache_counts(path):
+    """Hits and calls in a ccache statistics log."""
+    if not path.exists():
+        return 0, 0
+    calls = path.read_text(errors="replace").split("\n# ")
+    hits = sum(1 for c in calls if "direct_cache_hit" in c or "preprocessed_cache_hit" in c)
+    return hits, sum(1 for c in calls if c.strip())
+
+
 def run_one(row, build, baseline, make_jobs=2):
     """Run the row's bench on its copy and stop it at the first case that fails there and not on the tree."""
     work = Path(build) / f"m{row['id']}"
@@ -170,39 +194,51 @@ def run_one(row, build, baseline, make_jobs=2):
 
     # Line-buffered output from every process of the bench, so a verdict reaches the log when it is printed
     environment = dict(os.environ, PYTHONUNBUFFERED="1")
+    cache_log = (work / "ccache.log").resolve()
+    if environment.get("OBJCACHE") == "ccache":
+        environment["CCACHE_STATSLOG"] = str(cache_log)
     command = ["make", "--no-print-directory", row["test"], "BUILD=build", f"JOBS={make_jobs}"]
     process = subprocess.Popen(["stdbuf", "-oL", "-eL"] + command, cwd=work, env=environment,
                                stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, start_new_session=True)
     deadline = time.monotonic() + MUTANT_SECONDS
     killed_by = None
     returncode = None
+    seconds = 0.0
     while returncode is None:
-        try:
-            returncode = process.wait(timeout=2)
-        except subprocess.TimeoutExpired:
-            pass
+        time.sleep(1)
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            returncode = os.waitstatus_to_exitcode(status)
+            process.returncode = returncode
+            seconds = usage.ru_utime + usage.ru_stime
         text = log.read_text(errors="replace") if log.exists() else ""
         newly_failed = [n for n, v in VERDICT.findall(text) if v == "FAIL" and baseline.get(n) != "FAIL"]
         if returncode is None and newly_failed:
             killed_by = newly_failed[0]
         if returncode is None and (killed_by or time.monotonic() > deadline):
+            # A stopped bench is reaped outside this process, so its time is read before the kill
+            seconds = group_seconds(process.pid)
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             break
+    cpu = f"{seconds:.0f} CPU-s"
+    hits, compiles = cache_counts(cache_log)
+    if compiles:
+        cpu += f", {hits} of {compiles} compiles from the cache"
     if killed_by is None and returncode is None:
-        return row, f"FAIL wall-clock time-out after {MUTANT_SECONDS} s, not a kill"
+        return row, f"FAIL wall-clock time-out after {MUTANT_SECONDS} s, not a kill ({cpu})"
 
     text = log.read_text(errors="replace") if log.exists() else ""
     verdicts = VERDICT.findall(text)
     if not verdicts:
-        return row, f"FAIL no verdict (make exit {returncode})"
+        return row, f"FAIL no verdict (make exit {returncode}, {cpu})"
     if build_failure(work, text):
-        return row, "FAIL mutant does not build, the row must be replaced"
+        return row, f"FAIL mutant does not build, the row must be replaced ({cpu})"
     newly_failed = [n for n, v in verdicts if v == "FAIL" and baseline.get(n) != "FAIL"]
     if newly_failed:
         stopped = ", bench stopped there" if killed_by else ""
-        return row, f"PASS killed by {newly_failed[0]}{stopped}"
-    return row, "FAIL survived"
+        return row, f"PASS killed by {newly_failed[0]}{stopped} ({cpu})"
+    return row, f"FAIL survived ({cpu})"
 
 
 def baseline_verdicts(test, build):
@@ -223,7 +259,17 @@ def active_rows():
     return [r for r in read_table() if r["unit"] in active]
 
 
+def use_cache(build):
+    """Compiler cache for the copies when the caller has not set one: a copy's objects match the tree's."""
+    if "OBJCACHE" in os.environ or not shutil.which("ccache"):
+        return
+    os.environ["OBJCACHE"] = "ccache"
+    os.environ.setdefault("CCACHE_BASEDIR", os.path.commonpath([str(ROOT), str(Path(build).resolve())]))
+    os.environ.setdefault("CCACHE_NOHASHDIR", "1")
+
+
 def run(args):
+    use_cache(args.build)
     selected = active_rows()
     if args.ids:
         known = {r["id"] for r in selected}
