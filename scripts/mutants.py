@@ -3,6 +3,7 @@
 import argparse
 import concurrent.futures
 import csv
+import ctypes
 import os
 import re
 import resource
@@ -161,19 +162,27 @@ def build_failure(work, text):
     return bool(re.search(compile_error, text + build_logs, re.M)) or "exit status 127" in text
 
 
-def group_seconds(group):
-    """User and system seconds of every live process of a process group, with its reaped children."""
-    ticks = 0
-    for entry in Path("/proc").iterdir():
-        if not entry.name.isdigit():
-            continue
+def adopt_orphans():
+    """Become the parent of the processes of a stopped bench, so that their time is counted here."""
+    try:
+        ctypes.CDLL(None, use_errno=True).prctl(36, 1, 0, 0, 0)  # PR_SET_CHILD_SUBREAPER
+    except (OSError, AttributeError):
+        pass
+
+
+def stop_group(group):
+    """Kill a process group and reap all of it; the user and system seconds of what was reaped."""
+    try:
+        os.killpg(group, signal.SIGKILL)
+    except ProcessLookupError:
+        return 0.0
+    seconds = 0.0
+    while True:
         try:
-            fields = (entry / "stat").read_text().rsplit(")", 1)[1].split()
-        except OSError:
-            continue
-        if int(fields[2]) == group:
-            ticks += sum(int(f) for f in fields[11:15])
-    return ticks / os.sysconf("SC_CLK_TCK")
+            _, _, usage = os.wait4(-group, 0)
+        except ChildProcessError:
+            return seconds
+        seconds += usage.ru_utime + usage.ru_stime
 
 
 def cache_counts(path):
@@ -210,16 +219,14 @@ def run_one(row, build, baseline, make_jobs=2):
         if pid:
             returncode = os.waitstatus_to_exitcode(status)
             process.returncode = returncode
-            seconds = usage.ru_utime + usage.ru_stime
+            seconds = usage.ru_utime + usage.ru_stime + stop_group(process.pid)
         text = log.read_text(errors="replace") if log.exists() else ""
         newly_failed = [n for n, v in VERDICT.findall(text) if v == "FAIL" and baseline.get(n) != "FAIL"]
         if returncode is None and newly_failed:
             killed_by = newly_failed[0]
         if returncode is None and (killed_by or time.monotonic() > deadline):
-            # A stopped bench is reaped outside this process, so its time is read before the kill
-            seconds = group_seconds(process.pid)
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
+            seconds = stop_group(process.pid)
+            process.returncode = -signal.SIGKILL
             break
     cpu = f"{seconds:.0f} CPU-s"
     hits, compiles = cache_counts(cache_log)
@@ -270,6 +277,7 @@ def use_cache(build):
 
 def run(args):
     use_cache(args.build)
+    adopt_orphans()
     selected = active_rows()
     if args.ids:
         known = {r["id"] for r in selected}
