@@ -92,7 +92,7 @@ for line in open(database, errors="replace"):
 
 def builds(goal, seen):
     for name in prerequisites.get(goal, ()):
-        if name not in seen:
+        if name not in seen and name in prerequisites:
             seen.add(name)
             builds(name, seen)
     return seen
