@@ -280,6 +280,7 @@ def run(args):
     adopt_orphans()
     selected = active_rows()
     if args.ids:
+        args.ids = [i for entry in args.ids for i in entry.split(",") if i]
         known = {r["id"] for r in selected}
         for missing in sorted(set(args.ids) - known):
             print(f"TEST mutant-{missing} FAIL no active row with this id")
@@ -480,7 +481,7 @@ def main():
     r.add_argument("--build", default="build/mutants")
     r.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     r.add_argument("--make-jobs", type=int, default=2, help="Verilator build jobs of each mutant")
-    r.add_argument("--ids", nargs="*", help="run only these rows")
+    r.add_argument("--ids", nargs="*", help="run only these rows, apart or joined by commas")
     sub.add_parser("rules")
     e = sub.add_parser("equiv")
     e.add_argument("rows", nargs="+", help="table rows to prove equivalent to the original")
