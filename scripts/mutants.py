@@ -463,7 +463,10 @@ def rules(args):
         print("ci-mutants:\n\t@scripts/run_test.sh mutants python3 scripts/mutants.py run")
         return
     print(f"CI_MUTANT_LOGS := {' '.join('mutant-' + r['id'] for r in selected)}")
-    for row in selected:
+    # Known survivors run their whole bench, so they start first within their group
+    known = ROOT / "dv" / "known_failures.txt"
+    survivors = set(re.findall(r"^mutant-(\d+)-", known.read_text(), re.M)) if known.exists() else set()
+    for row in sorted(selected, key=lambda r: (r["id"] not in survivors, int(r["id"]))):
         print(f"ci-mutant-{row['id']}: {row['test']}")
         print(f"\t@scripts/run_test.sh mutant-{row['id']} python3 scripts/mutants.py run --build $(BUILD)/mutants "
               f"--jobs 1 --make-jobs $(JOBS) --ids {row['id']}")
