@@ -56,7 +56,14 @@ fi
 first=(test-top ci-check-elab-dpu ci-check-formal-ct test-rot test-engine-ec test-engine-rsa test-dispatch test-ct-pair
   test-engine-sign test-seq test-dma test-mmul test-qm ci-check-elab-rot test-ucode-model-rsa
   test-ucode-model-nist test-engine-x25519 test-mmul-w16 test-regs test-opram test-addsub)
-ordered=("${first[@]}")
+# A name of the list that is no longer a test is left out
+ordered=()
+for goal in "${first[@]}"; do
+  case " $tests " in
+    *" $goal "*) ordered+=("$goal") ;;
+    *) [[ $goal == ci-check-* ]] && ordered+=("$goal") ;;
+  esac
+done
 for test in $tests; do
   case " ${first[*]} " in
     *" $test "*) ;;
