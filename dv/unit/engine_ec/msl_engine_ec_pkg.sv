@@ -11,6 +11,7 @@ package msl_engine_ec_pkg;
   localparam longint unsigned VERIFY_CYCLE_BUDGET = 120_000;  // P-256, dispatch to done
   localparam longint unsigned JOB_TIMEOUT = 2_000_000;
   localparam longint unsigned MASK64 = 64'hffff_ffff_ffff_ffff;
+  localparam string SHORT_VERIFY_EDGES = "q_off_curve";
 
   typedef logic [64*MAX_WORDS-1:0] value_t;
   typedef logic [2*64*MAX_WORDS-1:0] wide_t;
@@ -277,6 +278,7 @@ package msl_engine_ec_pkg;
     size_e size;
     string prefix;
     value_t order;
+    bit short_edges;  // this size runs the short edge set
     longint unsigned cycles_by_op[int][$];
     longint unsigned work_by_op[int][$];
 
@@ -353,6 +355,7 @@ package msl_engine_ec_pkg;
           $fclose(fd);
           return {"unparsed line: ", line};
         end
+        if (short_edges && !is_named(SHORT_VERIFY_EDGES, name)) continue;
         add_verify(name, {prefix, "_verify_edges"}, v[0], v[1], v[2], v[3], v[4]);
         scoreboard.expect_true({prefix, "_verify_reference"}, model == status_name(
                                jobs[$].expected), $sformatf(
@@ -450,6 +453,7 @@ package msl_engine_ec_pkg;
       };
       blind = '{$urandom(), MASK64, 0, MASK64, 0, {$urandom(), $urandom()}, 0, MASK64};
       foreach (d[i]) begin
+        if (short_edges) break;
         reason = add_keygen({"keygen_", names[i]}, {prefix, "_keygen_edges"}, d[i], blind[i]);
         if (reason == "")
           reason = add_ecdh(
@@ -457,9 +461,9 @@ package msl_engine_ec_pkg;
           );
         if (reason != "") return reason;
       end
-      if (reason == "")
+      if (reason == "" && !short_edges)
         reason = add_ecdh("ecdh_p_is_g", {prefix, "_ecdh_edges"}, random_scalar(), 0, 1, 1);
-      if (reason == "")
+      if (reason == "" && !short_edges)
         reason = add_ecdh(
             "ecdh_p_is_minus_g", {prefix, "_ecdh_edges"}, random_scalar(), MASK64, order - 1, 1
         );
@@ -468,7 +472,7 @@ package msl_engine_ec_pkg;
             "ecdh_p_off_curve", {prefix, "_ecdh_edges"}, random_scalar(), 0, random_scalar(), 0
         );
       // d = 0 passes no staging check, the program must still end at infinity
-      if (reason == "")
+      if (reason == "" && !short_edges)
         reason = add_ecdh("ecdh_infinity", {prefix, "_ecdh_edges"}, 0, MASK64, random_scalar(), 1);
       if (size != SZ_P256) begin
         msl_engine_ec_job job = new("key_load", {prefix, "_key_load"}, OP_KEY_LOAD, size);
@@ -535,6 +539,7 @@ package msl_engine_ec_pkg;
       k = '{1, order - 1, order - 2};
       names = '{"k_1", "k_n_minus_1", "k_n_minus_2"};
       foreach (k[i]) begin
+        if (short_edges) break;
         for (int ones = 0; ones < 2 && reason == ""; ones++) begin
           seed_for(k[i], entropy);
           entropy[h+1] = ones ? MASK64 : 0;
@@ -543,11 +548,12 @@ package msl_engine_ec_pkg;
         end
       end
       entropy = '{default: MASK64};
-      if (reason == "")
+      if (reason == "" && !short_edges)
         reason = add_sign("sign_seed_ones", {prefix, "_sign_edges"}, order - 1, order - 1,
                           entropy);
       entropy = '{default: 0};
-      if (reason == "") reason = add_sign("sign_d_1", {prefix, "_sign_edges"}, 0, 1, entropy);
+      if (reason == "" && !short_edges)
+        reason = add_sign("sign_d_1", {prefix, "_sign_edges"}, 0, 1, entropy);
       // e = -r d mod n makes s zero
       if (reason == "") begin
         value_t d = random_scalar();
@@ -741,7 +747,10 @@ package msl_engine_ec_pkg;
     endtask
 
     // Jobs of every size named, then run one at a time on context 0
-    task run(input string sizes, input string case_dir, input int random_jobs);
+    // Sizes not named in edge_sizes take the short edge set: the verify and ECDH refusals
+    // of a point off the curve and the zero-s sign, beside the random keys and fault jobs.
+    task run(input string sizes, input string edge_sizes, input string case_dir,
+             input int random_jobs);
       string reason = "";
       bit finished;
       size_e all_sizes[3] = '{SZ_P256, SZ_P384, SZ_P521};
@@ -749,6 +758,7 @@ package msl_engine_ec_pkg;
         size   = all_sizes[i];
         prefix = size_name(size);
         if (!is_named(sizes, prefix)) continue;
+        short_edges = !is_named(edge_sizes, prefix);
         if (ec_order(size, order) != 0) reason = "reference library gives no group order";
         if (reason == "") reason = random_verify(random_jobs);
         if (reason == "")

@@ -7,6 +7,7 @@ module msl_engine_ec_tb (
   import msl_engine_ec_pkg::*;
 
   string sizes;
+  string edge_sizes;
   string case_dir;
   int random_jobs;
   int seed;
@@ -30,12 +31,13 @@ module msl_engine_ec_tb (
     string bench;
     if (!$value$plusargs("bench=%s", bench) || bench != "ec") disable main;
     if (!$value$plusargs("sizes=%s", sizes)) sizes = "p256,p384,p521";
+    if (!$value$plusargs("edge_sizes=%s", edge_sizes)) edge_sizes = sizes;
     if (!$value$plusargs("cases=%s", case_dir)) case_dir = "dv/tests/cases";
     if (!$value$plusargs("random_jobs=%d", random_jobs)) random_jobs = 2;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     test = new(tb, eng);
-    test.run(sizes, case_dir, random_jobs);
+    test.run(sizes, edge_sizes, case_dir, random_jobs);
     $finish;
   end
 endmodule
