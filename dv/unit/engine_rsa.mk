@@ -2,23 +2,34 @@
 ENGINE_RSA_DIR := $(BUILD)/engine_rsa
 ENGINE_RSA_SEED ?= 1
 ENGINE_RSA_LONG_KEYS := 64
+ENGINE_RSA_EDGE_SIZES := 2048,3072
 TESTS += test-engine-rsa
 
-.PHONY: test-engine-rsa test-engine-rsa-4096 test-engine-rsa-long engine-rsa-sim
+.PHONY: test-engine-rsa test-engine-rsa-edges test-engine-rsa-4096 test-engine-rsa-long engine-rsa-sim
 
 engine-rsa-sim: engine-bench
 
-# A few keys per size and the edge values at 2,048 and 3,072 bits, RSA-4096 key loads and public
-# jobs; signatures checked again by Python cryptography
+# One run of the bench: case options, file prefix and the least number of signatures
+define engine_rsa_run
+@mkdir -p $(ENGINE_RSA_DIR)
+@BUILD=$(BUILD) scripts/run_test.sh $@ bash -c 'set -o pipefail && $(ENGINE_TB_CHECK) && \
+  python3 dv/unit/engine_rsa/gen_rsa_cases.py --seed $(ENGINE_RSA_SEED) $(1) \
+    --out $(ENGINE_RSA_DIR)/$(2)_cases.txt && \
+  $(ENGINE_TB) +bench=rsa +cases=$(ENGINE_RSA_DIR)/$(2)_cases.txt \
+    +signatures=$(ENGINE_RSA_DIR)/$(2)_signatures.txt | tee $(ENGINE_RSA_DIR)/$(2).log && \
+  python3 dv/unit/engine_rsa/gen_rsa_cases.py --check $(ENGINE_RSA_DIR)/$(2)_signatures.txt \
+    --min-count $(3)'
+endef
+
+# One key per size, the edge values and refused keys at 2,048 bits, and at 3,072 bits a
+# second sign from a loaded key, a second public job and the refused keys. RSA-4096 key
+# loads and public jobs. Signatures checked again by Python cryptography.
 test-engine-rsa: engine-bench
-	@mkdir -p $(ENGINE_RSA_DIR)
-	@BUILD=$(BUILD) scripts/run_test.sh $@ bash -c 'set -o pipefail && $(ENGINE_TB_CHECK) && \
-	  python3 dv/unit/engine_rsa/gen_rsa_cases.py --seed $(ENGINE_RSA_SEED) --keys 1 \
-	    --out $(ENGINE_RSA_DIR)/cases.txt && \
-	  $(ENGINE_TB) +bench=rsa +cases=$(ENGINE_RSA_DIR)/cases.txt \
-	    +signatures=$(ENGINE_RSA_DIR)/signatures.txt | tee $(ENGINE_RSA_DIR)/sim.log && \
-	  python3 dv/unit/engine_rsa/gen_rsa_cases.py --check $(ENGINE_RSA_DIR)/signatures.txt \
-	    --min-count 8'
+	$(call engine_rsa_run,--keys 1 --edge-sizes 2048,sim,7)
+
+# The edge values at 3,072 bits as well, outside make test
+test-engine-rsa-edges: engine-bench
+	$(call engine_rsa_run,--keys 1 --edge-sizes $(ENGINE_RSA_EDGE_SIZES),edges,10)
 
 # One RSA-4096 CRT sign (about 1.6 million cycles), outside make test
 test-engine-rsa-4096: engine-bench

@@ -65,6 +65,10 @@ def main():
                         help="sizes with a key load, public jobs and refused keys, no edge values")
     parser.add_argument("--light-sign", action="store_true",
                         help="add one sign job at each light size")
+    parser.add_argument("--edge-sizes",
+                        help="sizes that take the edge values, the others a second sign and "
+                             "public job and the refused keys on the first key (all sizes if "
+                             "not given)")
     parser.add_argument("--flip-sizes", default="2048",
                         help="sizes with a sign whose s_q gets one bit flipped by the bench")
     parser.add_argument("--out")
@@ -86,21 +90,32 @@ def main():
         for name, value in (("m_zero", 0), ("m_one", 1), ("m_n_less_1", n - 1)):
             lines.append(job_line(f"rsa{bits}_{name}", bits, "public", key, value, 0, 0))
         lines += refused_loads(bits, key)
+    edge_sizes = args.sizes if args.edge_sizes is None else args.edge_sizes
     for bits in (int(x) for x in args.sizes.split(",") if x):
         nbytes = bits // 8
+        first = None
         for index in range(args.keys):
             key = make_key(bits, rng)
             message = rng.getrandbits(128).to_bytes(16, "big")
             m = pkcs1(message, nbytes)
             r_p, r_q = rng.getrandbits(64), rng.getrandbits(64)
             lines.append(job_line(f"rsa{bits}_key{index}", bits, "sign", key, m, r_p, r_q, message))
+            if index == 0:
+                first = (key, m, r_p, r_q, message)
             if index == 0 and str(bits) in args.flip_sizes.split(","):
                 lines.append(job_line(f"rsa{bits}_key{index}", bits, "flipped_sign", key, m, r_p,
                                       r_q, status="fault"))
             lines.append(job_line(f"rsa{bits}_key{index}", bits, "key_load", key, 0, 0, 0))
             lines.append(job_line(f"rsa{bits}_key{index}", bits, "public", key,
                                   rng.randrange(key["p"] * key["q"]), 0, 0))
-        if args.keys < 8:
+        if args.keys < 8 and str(bits) not in edge_sizes.split(",") and first:
+            # SHORT SET, so that each program of the size takes two jobs
+            key, m, r_p, r_q, message = first
+            n = key["p"] * key["q"]
+            lines.append(job_line(f"rsa{bits}_key0", bits, "loaded_sign", key, m, r_p, r_q, message))
+            lines.append(job_line(f"rsa{bits}_m_n_less_1", bits, "public", key, n - 1, 0, 0))
+            lines += refused_loads(bits, key)
+        elif args.keys < 8:
             # EDGE VALUES
             key = make_key(bits, rng)
             n = key["p"] * key["q"]
