@@ -1,7 +1,8 @@
 # P-256 sign at the engine ports, and the self-check of the OpenSSL reference library
 ENGINE_SIGN_DIR := $(BUILD)/engine_sign
 ENGINE_SIGN_SEED ?= 1
-ENGINE_SIGN_RANDOM_JOBS := 64
+ENGINE_SIGN_RANDOM_JOBS := 4
+ENGINE_SIGN_SWEEP_JOBS := 64
 ENGINE_SIGN_ERROR_LIMIT := 1000
 ENGINE_SIGN_RTL ?= -f rtl/lib/lib_chk.f $(addprefix -f ,$(sort $(wildcard rtl/engine/*.f)))
 # Only the per-cycle code is compiled at -O2. The large constructors run once, and
@@ -25,7 +26,7 @@ ENGINE_TB_CHECK = test -x $(ENGINE_TB) || { tail -20 $(ENGINE_TB_DIR)/build.log;
 
 TESTS += test-ossl-dpi test-engine-sign
 
-.PHONY: test-ossl-dpi test-engine-sign engine-bench
+.PHONY: test-ossl-dpi test-engine-sign test-engine-sign-sweep engine-bench
 
 engine-bench:
 	@mkdir -p $(ENGINE_TB_DIR)
@@ -43,17 +44,26 @@ test-ossl-dpi:
 
 # The run goes on past assertion failures so that every group gets its verdict, and
 # the failures are counted from the log afterwards. The signature file is checked again
-# by Python cryptography.
+# by Python cryptography. Arguments: random keys, file prefix, verdict name.
+define engine_sign_run
+@mkdir -p $(ENGINE_SIGN_DIR)
+@rm -f $(ENGINE_SIGN_DIR)/$(2)_signatures.txt $(ENGINE_SIGN_DIR)/$(2)_jobs.txt
+@BUILD=$(BUILD) scripts/run_test.sh $@ bash -c 'set -o pipefail && $(ENGINE_TB_CHECK) && \
+  $(ENGINE_TB) +bench=sign +seed=$(ENGINE_SIGN_SEED) +random_jobs=$(1) \
+    +verilator+rand+reset+2 +verilator+seed+$(ENGINE_SIGN_SEED) +verilator+error+limit+$(ENGINE_SIGN_ERROR_LIMIT) \
+    +cases=dv/tests/cases/p256_sign_edges.txt \
+    +signatures=$(ENGINE_SIGN_DIR)/$(2)_signatures.txt +jobs=$(ENGINE_SIGN_DIR)/$(2)_jobs.txt \
+    | tee $(ENGINE_SIGN_DIR)/$(2).log && \
+  failures=$$(grep -c "Assertion failed" $(ENGINE_SIGN_DIR)/$(2).log); \
+  if [ "$$failures" -eq 0 ]; then echo "TEST $(3) PASS"; \
+  else echo "TEST $(3) FAIL $$failures assertion failures, first: $$(grep -m1 "Assertion failed" $(ENGINE_SIGN_DIR)/$(2).log)"; fi; \
+  python3 dv/scripts/check_signatures.py --min-count $(1) $(ENGINE_SIGN_DIR)/$(2)_signatures.txt'
+endef
+
+# The edge values, the aborts and a few random keys
 test-engine-sign: engine-bench
-	@mkdir -p $(ENGINE_SIGN_DIR)
-	@rm -f $(ENGINE_SIGN_DIR)/p256_signatures.txt $(ENGINE_SIGN_DIR)/p256_sign_jobs.txt
-	@BUILD=$(BUILD) scripts/run_test.sh $@ bash -c 'set -o pipefail && $(ENGINE_TB_CHECK) && \
-	  $(ENGINE_TB) +bench=sign +seed=$(ENGINE_SIGN_SEED) \
-	    +verilator+rand+reset+2 +verilator+seed+$(ENGINE_SIGN_SEED) +verilator+error+limit+$(ENGINE_SIGN_ERROR_LIMIT) \
-	    +cases=dv/tests/cases/p256_sign_edges.txt \
-	    +signatures=$(ENGINE_SIGN_DIR)/p256_signatures.txt +jobs=$(ENGINE_SIGN_DIR)/p256_sign_jobs.txt \
-	    | tee $(ENGINE_SIGN_DIR)/sim.log && \
-	  failures=$$(grep -c "Assertion failed" $(ENGINE_SIGN_DIR)/sim.log); \
-	  if [ "$$failures" -eq 0 ]; then echo "TEST p256_sign_assertions PASS"; \
-	  else echo "TEST p256_sign_assertions FAIL $$failures assertion failures, first: $$(grep -m1 "Assertion failed" $(ENGINE_SIGN_DIR)/sim.log)"; fi; \
-	  python3 dv/scripts/check_signatures.py --min-count $(ENGINE_SIGN_RANDOM_JOBS) $(ENGINE_SIGN_DIR)/p256_signatures.txt'
+	$(call engine_sign_run,$(ENGINE_SIGN_RANDOM_JOBS),p256_sign,p256_sign_assertions)
+
+# The same with 64 random keys, outside make test
+test-engine-sign-sweep: engine-bench
+	$(call engine_sign_run,$(ENGINE_SIGN_SWEEP_JOBS),p256_sign_sweep,p256_sign_sweep_assertions)

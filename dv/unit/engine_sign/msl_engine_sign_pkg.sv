@@ -3,9 +3,6 @@ package msl_engine_sign_pkg;
   import msl_pkg::*;
   import msl_ossl_pkg::*;
 
-  // JOB MIX
-  localparam int RANDOM_JOBS = 64;
-
   // PORT FORMAT
   localparam int FIELD_WORDS = 4;  // P-256 data words, the guard word sits above them
   localparam int SIGN_ENTROPY_WORDS = 6;

@@ -10,6 +10,7 @@ module msl_engine_sign_tb (
   string signature_path;
   string job_path;
   int seed;
+  int random_jobs;
 
   msl_engine_sign_if tb (.clk(clk));
 
@@ -24,9 +25,10 @@ module msl_engine_sign_tb (
       signature_path = "build/engine_sign/p256_signatures.txt";
     if (!$value$plusargs("jobs=%s", job_path)) job_path = "build/engine_sign/p256_sign_jobs.txt";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("random_jobs=%d", random_jobs)) random_jobs = 64;
     void'($urandom(seed));
     test = new(tb, eng);
-    test.run(case_path, signature_path, job_path);
+    test.run(case_path, signature_path, job_path, random_jobs);
     $finish;
   end
 endmodule

@@ -134,12 +134,12 @@ class msl_engine_sign_test;
   endfunction
 
   // JOB LIST
-  function string build_jobs(input string case_path);
+  function string build_jobs(input string case_path, input int random_jobs);
     msl_engine_sign_job job;
     string reason;
 
     if (p256_order(order) != 0) return "reference library gives no group order";
-    for (int i = 0; i < RANDOM_JOBS; i++) begin
+    for (int i = 0; i < random_jobs; i++) begin
       job   = new($sformatf("random_%0d", i), "p256_sign_random");
       job.d = random_scalar();
       job.e = random_value();
@@ -361,10 +361,11 @@ class msl_engine_sign_test;
     end
   endfunction
 
-  task run(input string case_path, input string signature_path, input string job_path);
+  task run(input string case_path, input string signature_path, input string job_path,
+           input int random_jobs);
     string reason;
 
-    reason = build_jobs(case_path);
+    reason = build_jobs(case_path, random_jobs);
     if (reason != "") begin
       scoreboard.fail("p256_sign_control", {"bench setup: ", reason});
       scoreboard.report();
