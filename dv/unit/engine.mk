@@ -14,7 +14,7 @@ ENGINE_RTL := $(ENGINE_BUILD)/common.f -f rtl/lib/lib_chk.f -f rtl/engine/mmul.f
 
 TESTS += test-ucode-model test-ucode-model-nist test-ucode-model-rsa test-seq
 
-.PHONY: test-ucode-model test-ucode-model-nist test-ucode-model-rsa test-seq test-seq-refmul ucode
+.PHONY: test-ucode-model test-ucode-model-nist test-ucode-model-rsa test-ucode-model-rsa-full test-seq test-seq-refmul ucode
 
 # Programs of the shipped ROM, in ROM order
 UCODE_SOURCES := rtl/ucode/p256_sign.py
@@ -44,8 +44,14 @@ ucode:
 	verible-verilog-format --inplace rtl/pkg/msl_ucode_pkg.sv
 
 # RSA programs on Python integers, keys from seeded primes, with KEY_LOAD checked against
-# the slot constants and followed by a signature from the constants it left
+# the slot constants and followed by a signature from the constants it left. The edge keys
+# and values are taken at 2,048 bits, and at every size in test-ucode-model-rsa-full.
 test-ucode-model-rsa:
+	@mkdir -p $(ENGINE_BUILD)
+	@BUILD=$(BUILD) scripts/run_test.sh $@ \
+	  python3 dv/unit/engine/rsa_model.py --keys 1 --edge-sizes 2048 --seed $(ENGINE_SEED)
+
+test-ucode-model-rsa-full:
 	@mkdir -p $(ENGINE_BUILD)
 	@BUILD=$(BUILD) scripts/run_test.sh $@ \
 	  python3 dv/unit/engine/rsa_model.py --keys 1 --seed $(ENGINE_SEED)
@@ -56,12 +62,12 @@ test-ucode-model:
 	@BUILD=$(BUILD) scripts/run_test.sh $@ \
 	  python3 dv/unit/engine/ucode_model.py --only p256 --cases 8 --seed $(ENGINE_SEED)
 
-# Verify, key generation and ECDH on P-384 and P-521, one random key each beside the edges
+# Verify, key generation and ECDH on P-384 and P-521, one random key each beside the edges,
+# in one process so that the programs are assembled once
 test-ucode-model-nist:
 	@mkdir -p $(ENGINE_BUILD)
-	@BUILD=$(BUILD) scripts/run_test.sh $@ bash -c '\
-	  python3 dv/unit/engine/ucode_model.py --only p384 --key-cases 1 --seed $(ENGINE_SEED) && \
-	  python3 dv/unit/engine/ucode_model.py --only p521 --key-cases 1 --seed $(ENGINE_SEED)' 
+	@BUILD=$(BUILD) scripts/run_test.sh $@ \
+	  python3 dv/unit/engine/ucode_model.py --only nist --key-cases 1 --seed $(ENGINE_SEED)
 
 test-seq:
 	@mkdir -p $(ENGINE_BUILD)

@@ -117,6 +117,10 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--keys", type=int, default=1, help="random keys per size")
     parser.add_argument("--sizes", default="2048,3072,4096")
+    parser.add_argument("--edge-sizes",
+                        help="sizes that take the edge keys and values, the others one key for "
+                             "the load, the refused loads, a sign and a public job (all sizes "
+                             "if not given)")
     args = parser.parse_args()
     rng = random.Random(args.seed)
     code, programs = ucode_asm.assemble(sources())
@@ -128,15 +132,18 @@ def main():
         print(f"TEST {name} {'PASS' if ok else 'FAIL ' + why}")
         failures += 0 if ok else 1
 
+    edge_sizes = (args.sizes if args.edge_sizes is None else args.edge_sizes).split(",")
     for bits in (int(x) for x in args.sizes.split(",")):
+        edges = str(bits) in edge_sizes
         s = bits // 64
         sign = progs[f"RSA_CRT_SIGN_RSA{bits}"]
         public = progs[f"RSA_PUBLIC_RSA{bits}"]
         load = progs[f"KEY_LOAD_RSA{bits}"]
 
         # KEY LOAD, then a signature from the constants it left in the context
-        good = [("rand", make_key(bits, rng)),
-                ("short_p_below_q", make_key(bits, rng, short=True, p_below_q=True))]
+        good = [("rand", make_key(bits, rng))]
+        if edges:
+            good.append(("short_p_below_q", make_key(bits, rng, short=True, p_below_q=True)))
         for name, key in good:
             label = f"rsa{bits}_{name}_key_load"
             try:
@@ -144,7 +151,7 @@ def main():
                 why = key_load_check(engine, key)
                 report(label, not engine.invalid and not engine.fault and not why,
                        why or f"invalid={engine.invalid} fault={engine.fault}")
-                if name != "short_p_below_q":
+                if edges and name != "short_p_below_q":
                     continue
                 m = rng.randrange(key.n)
                 engine.write(rc.M_BASE, s + 1, m)
@@ -156,7 +163,7 @@ def main():
                 report(f"{label}_then_sign", got == want and not engine.fault, f"got {got:x}")
             except model.ModelError as error:
                 report(label, False, str(error))
-        key = make_key(bits, rng)
+        key = make_key(bits, rng) if edges else good[0][1]
         bad = [("n_plus_2", key_fields(key, n=key.n + 2)),
                ("n_plus_2_pow_64", key_fields(key, n=key.n + (1 << 64))),
                ("qinv_plus_1", key_fields(key, qinv=key.qinv + 1))]
@@ -174,24 +181,29 @@ def main():
             except model.ModelError as error:
                 report(label, False, str(error))
         cases = []
-        for index in range(args.keys):
+        if not edges:
+            key = good[0][1]
+            cases.append(("rand0", key, rng.randrange(key.n), rng.getrandbits(64),
+                          rng.getrandbits(64)))
+        for index in range(args.keys if edges else 0):
             key = make_key(bits, rng)
             cases.append((f"rand{index}", key, rng.randrange(key.n), rng.getrandbits(64),
                           rng.getrandbits(64)))
-        key = make_key(bits, rng, short=True, p_below_q=True)
-        cases.append(("short_p_below_q", key, rng.randrange(key.n), rng.getrandbits(64),
-                      rng.getrandbits(64)))
-        key = make_key(bits, rng)
-        for m in (0, 1, key.n - 1):
-            cases.append((f"m_{m.bit_length()}bits", key, m, rng.getrandbits(64),
+        if edges:
+            key = make_key(bits, rng, short=True, p_below_q=True)
+            cases.append(("short_p_below_q", key, rng.randrange(key.n), rng.getrandbits(64),
                           rng.getrandbits(64)))
-        cases.append(("r_zero", key, rng.randrange(key.n), 0, 0))
-        cases.append(("r_ones", key, rng.randrange(key.n), MASK64, MASK64))
-        edge = make_key(bits, rng)
-        edge.dp = 1
-        edge.dq = edge.q - 2
-        cases.append(("dp_one_dq_q_less_2", edge, rng.randrange(edge.n), rng.getrandbits(64),
-                      rng.getrandbits(64)))
+            key = make_key(bits, rng)
+            for m in (0, 1, key.n - 1):
+                cases.append((f"m_{m.bit_length()}bits", key, m, rng.getrandbits(64),
+                              rng.getrandbits(64)))
+            cases.append(("r_zero", key, rng.randrange(key.n), 0, 0))
+            cases.append(("r_ones", key, rng.randrange(key.n), MASK64, MASK64))
+            edge = make_key(bits, rng)
+            edge.dp = 1
+            edge.dq = edge.q - 2
+            cases.append(("dp_one_dq_q_less_2", edge, rng.randrange(edge.n), rng.getrandbits(64),
+                          rng.getrandbits(64)))
         for name, key, m, r_p, r_q in cases:
             label = f"rsa{bits}_{name}"
             try:

@@ -652,7 +652,9 @@ def main():
     parser.add_argument("--key-cases", type=int, default=2,
                         help="random keys for verify, key generation and ECDH")
     parser.add_argument("--only",
-                        choices=("sign", "verify", "keygen", "ecdh", "p256", "p384", "p521"))
+                        choices=("sign", "verify", "keygen", "ecdh", "p256", "p384", "p521",
+                                 "nist"),
+                        help="one program or curve, or nist for P-384 and P-521")
     args = parser.parse_args()
     rng = random.Random(args.seed)
     failures = 0
@@ -664,7 +666,7 @@ def main():
     if p256 or args.only == "ecdh":
         failures += run_ecdh(random.Random(args.seed), args.key_cases)
     for name, dom in (("p384", P384), ("p521", P521)):
-        if args.only in (None, name):
+        if args.only in (None, name, "nist"):
             failures += run_sign(random.Random(args.seed), args.key_cases, dom)
             failures += run_verify(random.Random(args.seed), args.key_cases, dom)
             failures += run_keygen(random.Random(args.seed), args.key_cases, dom)
