@@ -12,6 +12,11 @@ ENGINE_SIGN_VFLAGS := --binary --timing --assert -O2 -LDFLAGS -lcrypto -j $(JOBS
                       --x-assign unique --x-initial unique --timescale 1ns/10ps -Wno-fatal \
                       -Irtl/pkg -Idv/common -Idv/unit/engine_sign
 OSSL_DPI_SOURCES := dv/common/msl_ossl_pkg.sv dv/common/msl_ossl_dpi.c
+# The library self-check runs for well under a second, so nothing is optimized
+OSSL_DPI_VFLAGS := --binary --timing --assert -LDFLAGS -lcrypto -j $(JOBS) \
+                   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+                   --x-assign unique --x-initial unique --timescale 1ns/10ps -Wno-fatal \
+                   -Irtl/pkg -Idv/common
 ENGINE_SIGN_SOURCES := dv/unit/engine_sign/msl_engine_sign_if.sv \
                        dv/unit/engine_sign/msl_engine_sign_pkg.sv dv/unit/engine_sign/msl_engine_sign_tb.sv
 
@@ -38,7 +43,7 @@ engine-bench:
 test-ossl-dpi:
 	@mkdir -p $(ENGINE_SIGN_DIR)
 	@BUILD=$(BUILD) scripts/run_test.sh $@ bash -c '\
-	  $(VERILATOR) $(ENGINE_SIGN_VFLAGS) --top-module msl_ossl_dpi_test --Mdir $(ENGINE_SIGN_DIR)/ossl \
+	  $(VERILATOR) $(OSSL_DPI_VFLAGS) --top-module msl_ossl_dpi_test --Mdir $(ENGINE_SIGN_DIR)/ossl \
 	    -o msl_ossl_dpi_test $(OSSL_DPI_SOURCES) dv/common/msl_ossl_dpi_test.sv && \
 	  $(ENGINE_SIGN_DIR)/ossl/msl_ossl_dpi_test +fixtures=dv/tests/fixtures'
 
