@@ -211,12 +211,10 @@ def build_cases(rng, count):
     return cases
 
 
-# The engine bench's short run in make test takes these, the sweep takes every case
-CI_CASES = ("rfc7748_0", "rfc7748_1", "noncanonical_2", "noncanonical_4", "bit255_set",
-            "low_order_0", "low_order_1_plus_p", "low_order_4", "twist_0_r0",
-            "twist_0_rffffffffffffffff", "twist_1_rffffffffffffffff", "k_min_r0",
-            "k_max_rffffffffffffffff", "k_minus_one_mod_l_rffffffffffffffff",
-            "k_one_mod_twist_rffffffffffffffff")
+# The engine bench's short run in make test takes one case of each kind, the sweep every case
+CI_CASES = ("rfc7748_0", "noncanonical_2", "bit255_set", "low_order_0", "low_order_1_plus_p",
+            "twist_0_r0", "twist_0_rffffffffffffffff", "k_min_r0", "k_max_rffffffffffffffff",
+            "k_minus_one_mod_l_rffffffffffffffff", "k_one_mod_twist_rffffffffffffffff")
 
 
 def run_case(code, prog, k_bytes, u_bytes, r, hook=None):
