@@ -1,7 +1,9 @@
 HOST_BUILD := $(BUILD)/host
 HOST_SEED ?= 1
+# The runs take seconds, so the model is compiled at -O0 and only the shared runtime at -O1.
+# Without the DFG pass a one-line RTL change leaves the other objects as they were, for ccache.
 HOST_VFLAGS := --binary --timing --assert -O2 -Wno-fatal -j $(JOBS) --output-groups 0 --x-assign unique \
-               --x-initial unique -CFLAGS "-O1" -Irtl/pkg
+               --x-initial unique -fno-dfg -Irtl/pkg -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 HOST_RTL := -f rtl/common.f -f rtl/host/regs_qm.f -f rtl/host/regs_qm_chk.f
 
 TESTS += test-regs test-qm
