@@ -15,7 +15,8 @@ test-dma:
 test-entropy:
 	@mkdir -p $(DMA_BUILD)/entropy
 	@scripts/run_test.sh test-entropy bash -c "verilator --binary --timing --assert -O2 --output-groups 0 \
-	  -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O2 -Mdir $(DMA_BUILD)/entropy -o Vtb_entropy \
+	  -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1' \
+	  -Mdir $(DMA_BUILD)/entropy -o Vtb_entropy \
 	  --top-module tb_entropy -Irtl/pkg $(ENTROPY_SOURCES) && $(DMA_BUILD)/entropy/Vtb_entropy"
 
 # Synthesis and setup timing of msl_dma alone (not part of test)

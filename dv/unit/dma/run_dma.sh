@@ -5,9 +5,12 @@ build=$1
 shift
 seed=${SEED:-1}
 mkdir -p "$build"
-# The C++ is built without optimization: the cases run in seconds and the build dominates
-verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique -CFLAGS -O0 -j "${JOBS:-4}" --build-jobs "${JOBS:-4}" \
+# The model is built without optimization: the cases run in seconds and the build dominates.
+# The runtime library keeps -O1, so its objects come from ccache when another bench built them.
+# The DFG pass is off to keep the C++ of unchanged modules the same after a one-line change.
+verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style -fno-dfg \
+  --x-assign unique --x-initial unique -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+  -j "${JOBS:-4}" --build-jobs "${JOBS:-4}" \
   --output-split 20000 --output-split-cfuncs 2000 --output-groups 0 \
   -Mdir "$build/obj" -o Vtb_dma --top-module tb_dma -Irtl/pkg \
   -f rtl/common.f -f rtl/lib/lib_chk.f -f rtl/host/dma.f -f rtl/host/dma_chk.f \
