@@ -42,6 +42,7 @@ package tb_dispatch_pkg;
   // Words base .. base + count - 1 of a context snapshot
   function automatic big_t snap_value(input logic [63:0] snap[1024], input int base,
                                       input int count);
+    /*verilator no_inline_task*/
     big_t value;
     value = '0;
     for (int k = 0; k < count; k++) value[64*k+:64] = snap[base+k];
@@ -53,6 +54,7 @@ package tb_dispatch_pkg;
   function automatic string staged_error(input logic [63:0] snap[1024], input int base,
                                          input big_t value, input int words, input int span,
                                          input string what);
+    /*verilator no_inline_task*/
     big_t got;
     got = snap_value(snap, base, words);
     if (got != value) return $sformatf("%s: staged %h, expected %h", what, got, value);
