@@ -2,10 +2,11 @@
 DISPATCH_BUILD := $(BUILD)/dispatch
 # Loops of more than 2,000 statements stay loops: unrolled, the case loops
 # of the bench multiply its code many times over.
-# The DFG pass is off because its temporaries are numbered across the design,
-# so one changed RTL line changed the root header and every object with it.
-# Without it a mutant copy recompiles two files and takes the rest from ccache.
-# Every file loads the 85 MB precompiled header, so the files are kept large.
+# The DFG pass is off. Its temporaries are numbered across the design, so a
+# one-line RTL change renamed them in the root header and every object was
+# recompiled. Without it a mutant copy recompiles about two files and takes the
+# rest from ccache. Every file loads the 85 MB precompiled header, so the files
+# are kept large.
 DISPATCH_VFLAGS := --binary --timing --assert -O2 -Wno-fatal -j $(JOBS) --output-groups 0 --x-assign unique \
                    --x-initial unique --output-split 20000 --unroll-stmts 2000 -fno-dfg \
                    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
