@@ -2,8 +2,11 @@ HOST_BUILD := $(BUILD)/host
 HOST_SEED ?= 1
 # The runs take seconds, so the model is compiled at -O0 and only the shared runtime at -O1.
 # Without the DFG pass a one-line RTL change leaves the other objects as they were, for ccache.
+# OPT_SLOW repeats the -fno-inline of -O0. With equal commands ccache keeps one precompiled header
+# for both halves, and GCC writes a different one each time, so half of a mutant copy missed.
 HOST_VFLAGS := --binary --timing --assert -O2 -Wno-fatal -j $(JOBS) --output-groups 0 --x-assign unique \
-               --x-initial unique -fno-dfg -Irtl/pkg -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+               --x-initial unique -fno-dfg -Irtl/pkg \
+               -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW='-O0 -fno-inline' OPT_GLOBAL=-O1"
 HOST_RTL := -f rtl/common.f -f rtl/host/regs_qm.f -f rtl/host/regs_qm_chk.f
 
 TESTS += test-regs test-qm

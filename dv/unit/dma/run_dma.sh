@@ -8,8 +8,11 @@ mkdir -p "$build"
 # The model is built without optimization: the cases run in seconds and the build dominates.
 # The runtime library keeps -O1, so its objects come from ccache when another bench built them.
 # The DFG pass is off to keep the C++ of unchanged modules the same after a one-line change.
+# OPT_SLOW repeats the -fno-inline that -O0 implies. Otherwise both precompiled headers have
+# the same command, ccache keeps one of them for both, and since GCC writes a different
+# header each time, the objects of the other half miss the cache in a mutant copy.
 verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style -fno-dfg \
-  --x-assign unique --x-initial unique -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+  --x-assign unique --x-initial unique -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW='-O0 -fno-inline' OPT_GLOBAL=-O1" \
   -j "${JOBS:-4}" --build-jobs "${JOBS:-4}" \
   --output-split 20000 --output-split-cfuncs 2000 --output-groups 0 \
   -Mdir "$build/obj" -o Vtb_dma --top-module tb_dma -Irtl/pkg \
