@@ -41,7 +41,7 @@ lint-format:
 elab: elab-dpu elab-rot
 
 elab-dpu:
-	scripts/elab.sh $(BUILD)/elab $(JOBS)
+	scripts/elab.sh $(BUILD)/elab $(JOBS) dpu
 
 # MUTANTS
 mutants:

@@ -1,56 +1,50 @@
 #!/usr/bin/env bash
-# Elaborate with Yosys, keeping the hierarchy, and check every module in parallel for latches,
-# logic loops, undriven and multiply driven nets. The top is read with the engine's plain-port
-# leaf modules as black boxes, and one engine is read whole, so every module is checked once
-# without four copies of the largest ones.
+# Elaborate both builds in one Yosys read and check each distinct module netlist once for
+# latches, logic loops, undriven and multiply driven nets, then judge one build or both.
 set -eu
 out=${1:-build/elab}
 jobs=${2:-$(nproc)}
-leaves=(msl_mmul_acc msl_mmul_lane msl_mmul_csa msl_mmul_resolve msl_mmul_quot msl_mmul_low
-  msl_mmul_drain msl_mmul_load msl_addsub_slots msl_addsub_arith msl_ram_1r1w)
+shift $(($# < 2 ? $# : 2))
+targets=("$@")
+[ ${#targets[@]} -gt 0 ] || targets=(dpu rot)
+builds=(dpu=msl_pke rot=msl_pke_rot)
+lists=(rtl/msl_pke.f rtl/msl_pke_rot.f)
 mkdir -p "$out"
-rm -f "$out"/*.txt "$out"/*.il "$out"/part_*
 
-read_design() {
-  local name=$1 top=$2
-  shift 2
-  yosys -q -l "$out/read_$name.log" -p "
-    read_slang --keep-hierarchy $* --top $top -f rtl/msl_pke.f
-    hierarchy -check -top $top
-    proc
-    opt_clean
-    tee -q -o $out/latches_$name.txt select -list t:\$dlatch t:\$adlatch t:\$dlatchsr
-    tee -q -o $out/modules_$name.txt ls
-    write_rtlil $out/$name.il"
-}
+# SHARED READ AND CHECKS
+# The two targets run side by side in CI. The first one to take the lock reads and checks
+# both builds, and the other reuses that run when sources, scripts and Yosys are unchanged.
+exec 9>"$out.lock"
+flock 9
+files=$(python3 scripts/elab_report.py files "${lists[@]}")
+# shellcheck disable=SC2086
+stamp=$({ cat $files scripts/elab.sh scripts/elab_report.py; yosys -V; } | sha256sum | cut -c1-16)
+if [ "$(cat "$out/done" 2>/dev/null)" != "$stamp" ]; then
+  rm -rf "${out:?}"/*
+  echo "$files" >"$out/sources.f"
 
-blackboxes=""
-for leaf in "${leaves[@]}"; do blackboxes+=" --blackboxed-module $leaf"; done
-read_design top msl_pke "$blackboxes" &
-top_pid=$!
-read_design engine msl_engine --allow-toplevel-iface-ports &
-engine_pid=$!
-wait $top_pid
-wait $engine_pid
+  # Processes are left for the check parts, so only one copy of each module is lowered
+  yosys -q -l "$out/read.log" -p "
+    read_slang --no-proc --keep-hierarchy --top msl_pke --top msl_pke_rot -f $out/sources.f
+    write_rtlil $out/design.il"
+  python3 scripts/elab_report.py plan "$out" "$out/design.il" "$jobs" "${builds[@]}"
 
-for name in top engine; do
-  grep -E '^\s+\S' "$out/modules_$name.txt" | grep -v 'modules:' | awk '{print $1}' \
-    | grep -v -x -F -f <(printf '%s\n' "${leaves[@]}") >"$out/list_$name.txt" || true
-  split -n "r/$((jobs / 2 > 0 ? jobs / 2 : 1))" -d "$out/list_$name.txt" "$out/part_${name}_"
+  pids=()
+  for script in "$out"/part_*.ys; do
+    yosys -q -l "${script%.ys}.log" -s "$script" >/dev/null &
+    pids+=($!)
+  done
+  status=0
+  for pid in "${pids[@]}"; do
+    wait "$pid" || status=1
+  done
+  [ $status -ne 0 ] || echo "$stamp" >"$out/done"
+fi
+flock -u 9
+
+# VERDICT
+status=0
+for build in "${targets[@]}"; do
+  python3 scripts/elab_report.py report "$out" "$build" || status=1
 done
-for part in "$out"/part_*; do
-  name=$(basename "$part" | cut -d_ -f2)
-  (
-    {
-      echo "read_rtlil $out/$name.il"
-      while read -r module; do
-        echo "tee -q -a $out/check_$(basename "$part").txt check ${module//[\[\]]/?}"
-      done <"$part"
-    } >"$part.ys"
-    yosys -q -l "$part.log" -s "$part.ys" >/dev/null
-  ) &
-done
-wait
-cat "$out"/list_*.txt >"$out/module_list.txt"
-cat "$out"/latches_*.txt >"$out/latches.txt"
-python3 scripts/elab_report.py "$out"
+exit $status

@@ -34,26 +34,7 @@ test-rot:
 	  else echo "TEST rot_assertions FAIL $$failures assertion failures"; fi; \
 	  python3 dv/scripts/check_signatures.py --name rot_python_verify --min-count 8 $(ROT_TB_DIR)/rot_signatures.txt'
 
-# Elaboration of the RoT top. The engine's plain-port leaves are black boxes here,
-# because make elab reads one engine whole and checks them there. The report
-# script is the one make elab uses.
-ROT_ELAB_DIR := $(BUILD)/elab_rot
-ROT_ELAB_LEAVES := msl_mmul_acc msl_mmul_lane msl_mmul_csa msl_mmul_resolve msl_mmul_quot msl_mmul_low \
-                   msl_mmul_drain msl_mmul_load msl_addsub_slots msl_addsub_arith msl_ram_1r1w
-
+# Elaboration of the RoT top. Both builds are read and checked in one run, which
+# elab-rot reuses when elab-dpu has already made it.
 elab-rot:
-	@mkdir -p $(ROT_ELAB_DIR)
-	@rm -f $(ROT_ELAB_DIR)/*.txt $(ROT_ELAB_DIR)/*.ys
-	$(YOSYS) -q -l $(ROT_ELAB_DIR)/read.log -p "\
-	  read_slang --keep-hierarchy $(addprefix --blackboxed-module ,$(ROT_ELAB_LEAVES)) --top msl_pke_rot -f $(ROT_F); \
-	  hierarchy -check -top msl_pke_rot; proc; opt_clean; \
-	  tee -q -o $(ROT_ELAB_DIR)/latches.txt select -list t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; \
-	  tee -q -o $(ROT_ELAB_DIR)/modules.txt ls; \
-	  write_rtlil $(ROT_ELAB_DIR)/rot.il"
-	@grep -E '^\s+\S' $(ROT_ELAB_DIR)/modules.txt | grep -v 'modules:' | awk '{print $$1}' \
-	  | grep -v -x -F $(addprefix -e ,$(ROT_ELAB_LEAVES)) >$(ROT_ELAB_DIR)/module_list.txt
-	@{ echo "read_rtlil $(ROT_ELAB_DIR)/rot.il"; \
-	  sed 's/[][]/?/g; s|.*|tee -q -a $(ROT_ELAB_DIR)/check_rot.txt check &|' $(ROT_ELAB_DIR)/module_list.txt; \
-	} >$(ROT_ELAB_DIR)/check.ys
-	$(YOSYS) -q -l $(ROT_ELAB_DIR)/check.log -s $(ROT_ELAB_DIR)/check.ys >/dev/null
-	python3 scripts/elab_report.py $(ROT_ELAB_DIR)
+	scripts/elab.sh $(BUILD)/elab $(JOBS) rot
