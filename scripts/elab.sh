@@ -30,8 +30,14 @@ if [ "$(cat "$out/done" 2>/dev/null)" != "$stamp" ]; then
   python3 scripts/elab_report.py plan "$out" "$out/design.il" "$jobs" "${builds[@]}"
 
   pids=()
-  for script in "$out"/part_*.ys; do
-    yosys -q -l "${script%.ys}.log" -s "$script" >/dev/null &
+  for part in "$out"/part_*.il; do
+    index=${part##*_}
+    index=${index%.il}
+    (
+      yosys -q -l "$out/lower_$index.log" -s "$out/lower_$index.ys" >/dev/null
+      python3 scripts/elab_report.py slice "$out/lowered_$index.il" "$out/sliced_$index.il"
+      yosys -q -l "$out/check_$index.log" -s "$out/check_$index.ys" >/dev/null
+    ) &
     pids+=($!)
   done
   status=0

@@ -105,6 +105,137 @@ class Design:
         return attributes.replace("attribute \\top 1\n", "") + f"module {name}\n{body}end\n"
 
 
+# CELL SLICES
+# The loop search of the check pass copies a whole port for every bit edge, so its time grows with
+# the square of a cell's width. Wide bitwise cells are therefore cut into slices of SLICE bits.
+# Every output bit keeps exactly its own input bits, so loops, drivers and loads stay the same.
+SLICE = 64
+# A wide $bmux is left whole. The check pass already models it coarsely, in linear time, and its
+# slices would be modelled in detail at a cost of the square of 2**S_WIDTH.
+BITWISE = {"$mux": ("A", "B", "S", "Y"), "$bwmux": ("A", "B", "S", "Y"), "$not": ("A", "Y"),
+           "$and": ("A", "B", "Y"), "$or": ("A", "B", "Y"), "$xor": ("A", "B", "Y"), "$xnor": ("A", "B", "Y"),
+           "$demux": ("A", "S", "Y")}
+WHOLE = {"$mux": "S", "$demux": "S"}  # select inputs that every slice reads whole
+BANKED = {"$demux": "Y"}  # ports of 2**S_WIDTH words of WIDTH bits
+WIRE = re.compile(r"^  wire (?:width (\d+) )?.*?(\S+)$", re.MULTILINE)
+SIG_TOKEN = re.compile(r"\{|\}|\d+'[01xzm-]*|\[\d+(?::\d+)?\]|\S+")
+
+
+def sig_bits(text, widths):
+    """Bits of an RTLIL signal, least significant first, as (wire, index) or (None, state)."""
+    tokens = SIG_TOKEN.findall(text)
+    parts = []
+    for token in tokens:
+        if token in "{}":
+            continue
+        if token[0] == "[":
+            wire = parts.pop()[0][0]
+            bounds = [int(b) for b in token[1:-1].split(":")]
+            high, low = bounds[0], bounds[-1]
+            parts.append([(wire, index) for index in range(low, high + 1)])
+        elif re.match(r"\d+'", token):
+            width, states = token.split("'")
+            # An all-x constant is written as a single x
+            states = states * int(width) if states == "x" else states
+            if len(states) != int(width):
+                raise ValueError(token)
+            parts.append([(None, state) for state in reversed(states)])
+        else:
+            parts.append([(token, index) for index in range(widths[token])])
+    return [bit for part in reversed(parts) for bit in part]
+
+
+def sig_text(bits):
+    """RTLIL text of bits given least significant first."""
+    chunks = []
+    for wire, index in reversed(bits):
+        last = chunks[-1] if chunks else None
+        if wire is None and last and last[0] is None:
+            last[1] += index
+        elif wire is not None and last and last[0] == wire and last[2] == index + 1:
+            last[2] = index
+        else:
+            chunks.append([wire, index, index] if wire is not None else [None, index])
+    words = []
+    for chunk in chunks:
+        if chunk[0] is None:
+            words.append(f"{len(chunk[1])}'{chunk[1]}")
+        elif chunk[1] == chunk[2]:
+            words.append(f"{chunk[0]} [{chunk[1]}]")
+        else:
+            words.append(f"{chunk[0]} [{chunk[1]}:{chunk[2]}]")
+    return words[0] if len(words) == 1 else "{ " + " ".join(words) + " }"
+
+
+def slice_cell(lines, widths):
+    """Slices of one cell given as its lines from the cell line to its end, or the lines unchanged."""
+    kind, name = lines[0].split()[1:3]
+    if kind not in BITWISE:
+        return lines
+    params = {}
+    ports = {}
+    for line in lines[1:-1]:
+        words = line.strip().split(None, 2)
+        if words[0] == "parameter":
+            params[words[1][1:]] = words[2]
+        elif words[0] == "connect":
+            ports[words[1][1:]] = words[2]
+    width = int(params.get("WIDTH", params.get("Y_WIDTH", "0")))
+    if width <= SLICE or any(int(params.get(key, width)) != width for key in ("A_WIDTH", "B_WIDTH")):
+        return lines
+    try:
+        bits = {port: sig_bits(ports[port], widths) for port in BITWISE[kind]}
+    except (KeyError, ValueError, IndexError):
+        return lines
+    words = 1 << int(params.get("S_WIDTH", "0")) if kind in BANKED else 1
+    for port in BITWISE[kind]:
+        expected = width * words if BANKED.get(kind) == port else width
+        if port != WHOLE.get(kind) and len(bits[port]) != expected:
+            return lines
+    sliced = []
+    for low in range(0, width, SLICE):
+        size = min(SLICE, width - low)
+        sliced.append(f"  cell {kind} {name}$slice{low}\n")
+        for key, value in params.items():
+            value = str(size) if key in ("WIDTH", "A_WIDTH", "B_WIDTH", "Y_WIDTH") else value
+            sliced.append(f"    parameter \\{key} {value}\n")
+        for port in BITWISE[kind]:
+            if port == WHOLE.get(kind):
+                part = bits[port]
+            elif port == BANKED.get(kind):
+                part = [bit for word in range(words) for bit in bits[port][word * width + low:word * width + low + size]]
+            else:
+                part = bits[port][low:low + size]
+            sliced.append(f"    connect \\{port} {sig_text(part)}\n")
+        sliced.append("  end\n")
+    return sliced
+
+
+def slice_design(source, target):
+    out = []
+    for attributes, name, body in MODULE.findall(Path(source).read_text()):
+        if re.search(r"^  wire .*\b(?:offset|upto)\b", body, re.MULTILINE):
+            out.append(f"{attributes}module {name}\n{body}end\n")
+            continue
+        widths = {match.group(2): int(match.group(1) or 1) for match in WIRE.finditer(body)}
+        lines = body.splitlines(keepends=True)
+        text = []
+        index = 0
+        while index < len(lines):
+            line = lines[index]
+            if line.startswith("  cell "):
+                end = index
+                while lines[end] != "  end\n":
+                    end += 1
+                text += slice_cell(lines[index:end + 1], widths)
+                index = end + 1
+            else:
+                text.append(line)
+                index += 1
+        out.append(f"{attributes}module {name}\n{''.join(text)}end\n")
+    Path(target).write_text("".join(out))
+
+
 def plan(args):
     folder = Path(args.folder)
     design = Design(read_rtlil(args.design))
@@ -149,12 +280,12 @@ def plan(args):
                     stubs[child] = None
         text += [design.stub(child) for child in stubs]
         (folder / f"part_{index}.il").write_text("".join(text))
-        script = [f"read_rtlil {folder}/part_{index}.il\n"]
-        for name in names:
-            pattern = re.sub(r"[\[\]]", "?", name[1:])
-            script.append(f"proc -noopt {pattern}\n")
-            script.append(f"tee -q -a {folder}/check_{index}.txt check -nolatches {pattern}\n")
-        (folder / f"part_{index}.ys").write_text("".join(script))
+        patterns = [re.sub(r"[\[\]]", "?", name[1:]) for name in names]
+        lower = [f"read_rtlil {folder}/part_{index}.il\n"] + [f"proc -noopt {p}\n" for p in patterns]
+        (folder / f"lower_{index}.ys").write_text("".join(lower + [f"write_rtlil {folder}/lowered_{index}.il\n"]))
+        check = [f"read_rtlil {folder}/sliced_{index}.il\n"]
+        check += [f"tee -q -a {folder}/check_{index}.txt check -nolatches {p}\n" for p in patterns]
+        (folder / f"check_{index}.ys").write_text("".join(check))
     print(f"elab: {len(checked)} distinct modules in {len(parts)} parts")
     return 0
 
@@ -244,12 +375,18 @@ def main():
     split.add_argument("design")
     split.add_argument("jobs", type=int)
     split.add_argument("builds", nargs="+", help="build=top")
+    cut = commands.add_parser("slice")
+    cut.add_argument("source")
+    cut.add_argument("target")
     judge = commands.add_parser("report")
     judge.add_argument("folder")
     judge.add_argument("build")
     args = parser.parse_args()
     if args.command == "files":
         print("\n".join(file_list(args.lists)))
+        return 0
+    if args.command == "slice":
+        slice_design(args.source, args.target)
         return 0
     return plan(args) if args.command == "plan" else report(args)
 
