@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# Elaborate both builds in one Yosys read and check each distinct module netlist once for
-# latches, logic loops, undriven and multiply driven nets, then judge one build or both.
 set -eu
 out=${1:-build/elab}
 jobs=${2:-$(nproc)}

@@ -1,7 +1,4 @@
 #!/usr/bin/env python3
-"""Split an elaborated design into check parts, one module of each distinct netlist, and judge
-the check results of one build: a latch, a logic loop, an undriven or multiply driven net, a module
-left unchecked or an output that cannot be read fails it."""
 import argparse
 import hashlib
 import re
