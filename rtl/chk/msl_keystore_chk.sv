@@ -88,9 +88,12 @@ module msl_keystore_chk
 
   // SLOTS OF THE SET CLEARED BY THE ACK
   // The slots that an FLR of the set must clear are taken when the set
-  // arrives. Every row of such a slot must be written with zeros before the
-  // ack. A slot reserved again after the set arrived has a new owner, and a
-  // load may already be writing it, so it is no longer followed.
+  // arrives. Every row of such a slot must hold zeros at the ack. A row holds
+  // zeros once the sweep has written it and no load has written the slot
+  // since, so rows swept before the set arrived count too (a set that meets
+  // the sweep after reset). A slot reserved again after the set arrived has a
+  // new owner, and a load may already be writing it, so it is no longer
+  // followed.
   localparam int unsigned GROUP_ROWS = SLOT_WORDS / 8 / 4;
 
   logic [ NUM_SLOTS-1:0] set_hit;
@@ -107,7 +110,6 @@ module msl_keystore_chk
       end else begin
         if (fn_valid && !fn_valid_q) begin
           follow[s] <= set_hit[s];
-          if (set_hit[s]) rows_zero[s] <= '0;
         end else if (!fn_valid || (rsv_ready && rsv_ok && (rsv_slot == slot_t'(s)))) begin
           follow[s] <= 1'b0;
         end
