@@ -33,7 +33,14 @@ module msl_qm_chk
     input logic   [ NUM_FUNCS-1:0] reset_funcs,
     input logic                    fetch_discard,
     input queue_t                  fetch_queue,
-    input queue_t                  cpl_queue
+    input queue_t                  cpl_queue,
+
+    // DESCRIPTOR HAND-OVER
+    input logic fetch_last_beat,
+    input logic fetch_error,
+    input logic fetch_tamper,
+    input logic fetch_in_reset,
+    input logic fetch_out_full
 );
 
   interrupt_held :
@@ -196,37 +203,48 @@ module msl_qm_chk
   fetched_descriptor_completed :
   assert property (@(posedge clk) disable iff (!rst_n) lost == '0);
 
+  // A good descriptor is held for the dispatcher, whatever the set in service drops
+  descriptor_held_for_dispatch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_last_beat && !fetch_discard && !fetch_error && !fetch_tamper && !fetch_in_reset |=>
+      fetch_out_full);
+
 endmodule
 
 bind msl_qm msl_qm_chk u_msl_qm_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .irq_valid    (irq_valid),
-    .irq_ready    (irq_ready),
-    .irq_queue    (irq_queue),
-    .irq_func     (irq_func),
-    .rd_req_valid (desc_rd.req_valid),
-    .rd_req_ready (desc_rd.req_ready),
-    .rd_req_addr  (desc_rd.req_addr),
-    .wr_req_valid (cpl_wr.req_valid),
-    .wr_req_ready (cpl_wr.req_ready),
-    .wr_req_addr  (cpl_wr.req_addr),
-    .wr_req_func  (cpl_wr.req_func),
-    .wr_data_valid(cpl_wr.data_valid),
-    .wr_data_ready(cpl_wr.data_ready),
-    .wr_data      (cpl_wr.data),
-    .reset_valid  (fnrst.valid),
-    .reset_flr    (fnrst.flr),
-    .reset_ack    (fnrst.ack),
-    .sq_base      (qcfg.sq_base),
-    .cq_base      (qcfg.cq_base),
-    .log2_size    (qcfg.log2_size),
-    .bind_func    (qcfg.bind_func),
-    .ring_reset   (qcfg.ring_reset),
-    .idle         (qcfg.idle),
-    .cpl_error    (qcfg.cpl_error),
-    .reset_funcs  (fnrst.funcs),
-    .fetch_discard(u_fetch.discard),
-    .fetch_queue  (u_fetch.queue),
-    .cpl_queue    (u_cpl.queue)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .irq_valid      (irq_valid),
+    .irq_ready      (irq_ready),
+    .irq_queue      (irq_queue),
+    .irq_func       (irq_func),
+    .rd_req_valid   (desc_rd.req_valid),
+    .rd_req_ready   (desc_rd.req_ready),
+    .rd_req_addr    (desc_rd.req_addr),
+    .wr_req_valid   (cpl_wr.req_valid),
+    .wr_req_ready   (cpl_wr.req_ready),
+    .wr_req_addr    (cpl_wr.req_addr),
+    .wr_req_func    (cpl_wr.req_func),
+    .wr_data_valid  (cpl_wr.data_valid),
+    .wr_data_ready  (cpl_wr.data_ready),
+    .wr_data        (cpl_wr.data),
+    .reset_valid    (fnrst.valid),
+    .reset_flr      (fnrst.flr),
+    .reset_ack      (fnrst.ack),
+    .sq_base        (qcfg.sq_base),
+    .cq_base        (qcfg.cq_base),
+    .log2_size      (qcfg.log2_size),
+    .bind_func      (qcfg.bind_func),
+    .ring_reset     (qcfg.ring_reset),
+    .idle           (qcfg.idle),
+    .cpl_error      (qcfg.cpl_error),
+    .reset_funcs    (fnrst.funcs),
+    .fetch_discard  (u_fetch.discard),
+    .fetch_queue    (u_fetch.queue),
+    .cpl_queue      (u_cpl.queue),
+    .fetch_last_beat(u_fetch.last_beat),
+    .fetch_error    (u_fetch.fetch_end_error),
+    .fetch_tamper   (u_fetch.entry_tamper[u_fetch.entry]),
+    .fetch_in_reset (u_fetch.reset_funcs[u_fetch.func]),
+    .fetch_out_full (u_fetch.out_full)
 );

@@ -190,10 +190,12 @@ module msl_qm_fetch
   // A descriptor of a set's function is never loaded while the set is in service. One whose
   // last beat comes in the drop cycle is not yet marked dropped, and would otherwise be held
   // here through the set and offered to the dispatcher after it.
+  // The clear is gated by out_full, because out_func still names the last job after it left,
+  // and a descriptor of another function arriving in the drop cycle must be loaded.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_full <= 1'b0;
-    end else if (drop_valid && out_in_reset) begin
+    end else if (drop_valid && out_full && out_in_reset) begin
       out_full <= 1'b0;
     end else if (dispatch_valid || (out_full && entry_tamper[out_entry])) begin
       out_full <= 1'b0;
