@@ -21,6 +21,7 @@ module msl_qm_chk
     input logic reset_valid,
     input logic [NUM_FUNCS-1:0] reset_flr,
     input logic reset_ack,
+    input logic [NUM_FUNCS-1:0] func_running,
 
     // RING ORDER
     input addr_t                   sq_base      [NUM_QUEUES],
@@ -57,14 +58,33 @@ module msl_qm_chk
       rd_req_addr
   ));
 
+  // No completion request is taken while its function's reset waits. A
+  // disabled function's set clears the wait, and its completions with a
+  // reserved CQ slot are written afterwards.
+  logic [NUM_FUNCS-1:0] set_served;
+
+  for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_served
+    always_ff @(posedge clk) begin
+      if (!rst_n || func_running[f]) set_served[f] <= 1'b0;
+      else if (reset_valid && reset_funcs[f]) set_served[f] <= 1'b1;
+    end
+  end
+
   // A completion of a function whose FLR is in service is withdrawn at its
   // request. The DMA holds such a request without taking anything from it.
+  // One whose function stops running (its reset waits) is withdrawn until
+  // the set is served.
   completion_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_req_valid && !wr_req_ready && !(reset_valid && reset_flr[wr_req_func]) |=>
-      wr_req_valid && $stable(
+      (wr_req_valid && $stable(
       wr_req_addr
-  ));
+  )) || (!func_running[wr_req_func] && !set_served[wr_req_func]));
+
+  completion_not_while_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_req_valid && wr_req_ready |->
+      func_running[wr_req_func] || set_served[wr_req_func] || (reset_valid && reset_funcs[wr_req_func]));
 
   completion_data_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -231,6 +251,7 @@ bind msl_qm msl_qm_chk u_msl_qm_chk (
     .reset_valid    (fnrst.valid),
     .reset_flr      (fnrst.flr),
     .reset_ack      (fnrst.ack),
+    .func_running   (qcfg.func_enable),
     .sq_base        (qcfg.sq_base),
     .cq_base        (qcfg.cq_base),
     .log2_size      (qcfg.log2_size),

@@ -329,6 +329,7 @@ module msl_qm
       .drop_valid      (drop_valid),
       .reset_funcs     (reset_funcs),
       .reset_flr       (reset_flr),
+      .func_running    (qcfg.func_enable),
       .reserve_valid   (reserve_valid),
       .reserve_queue   (reserve_queue),
       .written_valid   (written_valid),

@@ -34,6 +34,7 @@ module msl_qm_cpl
     input logic                 drop_valid,
     input logic [NUM_FUNCS-1:0] reset_funcs,  // functions of the set in service
     input logic [NUM_FUNCS-1:0] reset_flr,    // of those, the ones reset by FLR
+    input logic [NUM_FUNCS-1:0] func_running, // enabled, no reset waiting or running
 
     // QUEUE EVENTS
     output logic   reserve_valid,
@@ -89,6 +90,9 @@ module msl_qm_cpl
   logic                                    dropped_now;
   logic                                    abandon;
   logic                                    in_flr;
+  logic                                    reset_served;
+  logic                                    reset_wait;
+  logic                                    request_q;
   status_e                                 status_out;
   logic         [$clog2(MAX_WRITES+1)-1:0] unused_count;
 
@@ -135,6 +139,18 @@ module msl_qm_cpl
   // waiting at its request during an FLR of that function is withdrawn too.
   assign dropped_now = entry_dropped[entry] || (drop_valid && reset_funcs[func]);
   assign in_flr = reset_flr[func];
+  // HELD WHILE A RESET WAITS
+  // A function whose reset waits writes no completion, so a completion taken
+  // just before the request reached the registers is held at its request
+  // until the set is served. An FLR then abandons it. After a disable it is
+  // written, because its CQ slot may already be reserved.
+  always_ff @(posedge clk) begin
+    if (!rst_n || write_take_valid) reset_served <= 1'b0;
+    else if ((state != W_IDLE) && (state != W_ENTRY) && reset_funcs[func]) reset_served <= 1'b1;
+  end
+
+  assign reset_wait = !func_running[func] && !reset_served && !reset_funcs[func];
+
   assign abandon = ((state == W_QUEUE) && entry_dropped[entry]) ||
       (((state == W_ADDR_LOW) || (state == W_ADDR_HIGH)) && dropped_now && in_flr) ||
       ((state == W_REQUEST) && in_flr);
@@ -175,7 +191,7 @@ module msl_qm_cpl
           else if (!abandon) state <= W_REQUEST;
         end
         W_REQUEST: begin
-          if (cpl_wr.req_ready) state <= W_WORD_LOW;
+          if (cpl_wr.req_valid && cpl_wr.req_ready) state <= W_WORD_LOW;
           else if (queue_dead) state <= W_IDLE;
         end
         W_WORD_LOW:  if (cpl_wr.data_ready) state <= W_WORD_HIGH;
@@ -209,13 +225,15 @@ module msl_qm_cpl
   // REQUEST AND DATA
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cpl_wr.req_valid <= 1'b0;
+      request_q <= 1'b0;
     end else if (state == W_ADDR_HIGH && !abandon) begin
-      cpl_wr.req_valid <= 1'b1;
-    end else if (cpl_wr.req_ready || (state == W_REQUEST && queue_dead)) begin
-      cpl_wr.req_valid <= 1'b0;
+      request_q <= 1'b1;
+    end else if ((cpl_wr.req_valid && cpl_wr.req_ready) || (state == W_REQUEST && queue_dead)) begin
+      request_q <= 1'b0;
     end
   end
+
+  assign cpl_wr.req_valid = request_q && !reset_wait;
 
   assign cpl_wr.req_bytes = field_bytes_t'(CPL_BYTES);
   assign cpl_wr.req_func = func;

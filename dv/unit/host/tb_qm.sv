@@ -118,6 +118,7 @@ module tb_qm;
   int max_reads_seen = 0;
   bit excuse_next_write = 1'b0;  // completion offered to the DMA when the reset came
   bit excuse_next_read = 1'b0;  // descriptor read offered to the DMA when the reset came
+  logic [NUM_FUNCS-1:0] reset_waiting = '0;  // FLR requested, set not yet in service
 
   // CONFIGURATION, AS THE REGISTER BLOCK WOULD DRIVE IT
   task automatic clear_config();
@@ -350,6 +351,8 @@ module tb_qm;
       if (cpl_wr.req_valid && cpl_wr.req_ready) begin
         check(cpl_wr.req_bytes == 16 && cpl_wr.req_raw && cpl_wr.req_id == AXI_ID_QM,
               "completion write attributes");
+        check(!reset_waiting[cpl_wr.req_func], $sformatf(
+              "completion of function %0d taken while its reset waits", cpl_wr.req_func));
         write_data_wait.push_back('{addr: cpl_wr.req_addr, func: cpl_wr.req_func, words: 0,
                                   data: '{64'd0, 64'd0}, due: 0, excused: excuse_next_write});
         excuse_next_write = 1'b0;
@@ -549,6 +552,7 @@ module tb_qm;
     fnrst.funcs = all ? '1 : funcs;
     fnrst.flr   = all ? '1 : flr;
     fnrst.all   = all;
+    reset_waiting = reset_waiting & ~fnrst.funcs;
     acks        = ack_count;
     start_cycle = cycle;
     if (all) begin
@@ -629,6 +633,7 @@ module tb_qm;
     reuse_barred.delete();
     excuse_next_write = 1'b0;
     excuse_next_read  = 1'b0;
+    reset_waiting     = '0;
     for (int q = 0; q < NUM_QUEUES; q++) irq_pending_model[q] = 1'b0;
     hold_ends = 1'b0;
     void_on_reset = 1'b0;

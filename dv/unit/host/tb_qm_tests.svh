@@ -347,6 +347,7 @@ task automatic test_cpl_held_behind_reset();
   qcfg.func_enable[1] = 1'b0;
   qcfg.func_enable[2] = 1'b0;
   qcfg.func_enable[4] = 1'b0;
+  reset_waiting = (64'd1 << 2) | (64'd1 << 4);
   fork
     function_reset(1, 1'b0, 1'b1, 400);
     begin
@@ -752,6 +753,64 @@ task automatic test_reset_mid();
   verdict("qm_reset_mid");
 endtask
 
+// COMPLETION AT ITS REQUEST WHEN ITS FLR STARTS TO WAIT
+// Function 2's completion waits at the DMA when function 2's FLR arrives
+// during function 1's set. It is not taken while the FLR waits and is
+// abandoned when the next set serves it. Function 3 then completes every job.
+task automatic test_cpl_reset_waits();
+  int start_cycle;
+  reset_dut();
+  hold_ends = 1'b1;
+  setup_queue(1, 1, 4, 1, 4);
+  setup_queue(2, 2, 4, 1, 4);
+  setup_queue(3, 3, 4, 1, 4);
+  submit(1, 2);
+  submit(2, 1);
+  submit(3, 2);
+  while (running.size() != 5) @(negedge clk);
+
+  // Function 2's completion stops at its request
+  write_ready_pct = 0;
+  foreach (running[t]) begin
+    if (running[t].func == 2) begin
+      running[t].held = 1'b0;
+      running[t].due  = cycle;
+    end
+  end
+  start_cycle = cycle;
+  while (!(cpl_wr.req_valid && cpl_wr.req_func == 2) && cycle - start_cycle < 200) @(negedge clk);
+  check(cpl_wr.req_valid && cpl_wr.req_func == 2, "completion of function 2 not requested");
+
+  // Function 2's FLR waits behind function 1's set, and the DMA turns ready
+  fork
+    function_reset(1, 1'b0, 1'b1, 100);
+    begin
+      wait_cycles(3);
+      qcfg.func_enable[2] = 1'b0;
+      reset_waiting[2] = 1'b1;
+      write_ready_pct = 100;
+    end
+  join
+  check(written[2] == 0, "completion of function 2 written while its FLR waited");
+  reset_set(64'd1 << 2, 64'd1 << 2, 20);
+  qcfg.func_enable[2] = 1'b1;
+  check(written[2] == 0, "completion of function 2 after its set");
+  write_ready_pct = 70;
+  hold_ends = 1'b0;
+  release_ends();
+  for (int q = 1; q <= 2; q++) begin
+    written[q] = 0;
+    ring_reset_queue(q);
+    qcfg.enable[q] = 1'b1;
+    submit(q, 3);
+  end
+  drain("queues after the waiting FLR");
+  check(written[1] == 3 && written[2] == 3 && written[3] == 2, $sformatf(
+        "%0d, %0d and %0d completions after the sets, expected 3, 3 and 2", written[1],
+        written[2], written[3]));
+  verdict("qm_cpl_reset_waits");
+endtask
+
 task automatic run_tests();
   int seed;
   if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -774,6 +833,7 @@ task automatic run_tests();
   test_func_disable();
   test_backpressure();
   test_cpl_held_behind_reset();
+  test_cpl_reset_waits();
   test_flr_set(1'b0, "qm_flr_set");
   test_flr_set(1'b1, "qm_flr_set_voided_reads");
   test_flr_and_disable_set();
