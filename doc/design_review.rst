@@ -480,9 +480,13 @@ first cycle after ``flr_done``.
        up, and an AR or AW waiting for its ready cannot be withdrawn. The
        bound does not cap a set
      - high
-     - Not fixed. The bound should be stated per transaction and the set
-       time derived from it
-     - Not covered. Listed in the README's known issues
+     - The specification bounds each burst at 300 cycles from its AR or AW
+       request, waits behind other bursts included, and derives a set of at
+       most about 935 cycles from it (outstanding bursts, then the set's
+       unissued ones, then the dispatcher's context clear)
+     - Derived only. No test runs the memory at the bound with every burst
+       outstanding. ``test-dispatch`` case ``flr_set_worst`` measures the
+       dispatcher's 138 to 142 cycles after the memory
    * - F3
      - After a set, a job of another function that takes a freed AXI ID can
        receive the data of a voided read of the reset function
@@ -498,8 +502,15 @@ first cycle after ``flr_done``.
        requests that meet finishes the completion, and with tamper in the
        same cycle a third outcome is allowed
      - medium
-     - Not fixed. The three texts must agree
-     - Not covered. Listed in the README's known issues
+     - The texts now agree. A completion write begun up to the request is
+       finished, its beat carries the completion only if valid by the
+       set's first cycle and goes out with zero strobes after it, and its
+       status follows the tamper rule. No completion write of the function
+       is begun after the request, which the queue manager now holds
+     - ``test-qm`` case ``qm_cpl_reset_waits`` and the ``msl_qm_chk``
+       assertion ``completion_not_while_waiting`` (no completion begun while
+       the reset waits). The zero-strobe beat is the DMA's unchanged
+       behaviour and was not tested again for this change
    * - F5
      - PF and VF 5 in one set, ``flr_done[5]`` before ``flr_done[0]``: an
        access to VF 5's page between them was both served and refused by
@@ -516,8 +527,18 @@ first cycle after ``flr_done``.
        job the set then drops, and tamper during g's set has no rule for g's
        jobs
      - medium
-     - Not fixed
-     - Not covered. Listed in the README's known issues
+     - A falling enable waits and is served like a reset request. While it
+       waits the function is not fetched, even if the enable rises again, and
+       begins no completion write. A completion whose CQ slot was already
+       taken is written after the set without an interrupt. Tamper adds no
+       completion for the function. The queue manager holds such a completion
+       at its request, as for an FLR
+     - Not tested for a falling enable that waits. ``test-qm`` cases
+       ``qm_cpl_held_behind_reset`` and ``qm_cpl_reset_waits`` cover the
+       same hold for FLRs that wait, and ``qm_flr_and_disable_set`` a disable
+       served in a set. A rising enable while the function waits, the late
+       completion after a disable set and tamper during a disable set are
+       not tested
    * - F7
      - PF FLR and a falling enable of VF 5 in one cycle: the table kept VF
        5's registers and slots, the PF FLR text resets them
@@ -532,6 +553,11 @@ first cycle after ``flr_done``.
        ends with, or whether the slot turns VALID at the commit or at the
        completion
      - low
-     - Not fixed
-     - ``test-dispatch`` case ``rsa_load_sets`` covers the cancel. The rest
-       is not covered
+     - The slot turns VALID at the commit, before the completion. The set
+       cancels a reservation made up to its first cycle, and the slot is empty
+       at ``flr_done``. A KEY_LOAD of another function is not stopped and
+       ends KEY_REVOKED at its commit, which can come after ``flr_done``. A
+       reservation made later in the set is served as usual
+     - ``test-dispatch`` case ``rsa_load_sets`` covers the cancel. The
+       timing against ``flr_done`` and a reservation during the set are not
+       tested

@@ -909,8 +909,8 @@ The block has 32 key slots. A slot is written only by a KEY_LOAD job from a
 queue bound to the PF, and no bus can read it. KEY_LOAD names the target in
 ``SLOT``, the key type in ``SIZE`` and the functions that may use it in
 ``OWNER_MASK``. It is refused with KEY_ACCESS if the slot is VALID or LOADING.
-While it runs the slot is LOADING. The slot becomes VALID when the job
-completes SUCCESS.
+While it runs the slot is LOADING. The slot becomes VALID at the commit with
+the last word, and the job's SUCCESS completion follows.
 
 A job with ``KEY_IN_SLOT`` set must name a VALID slot whose owner mask
 includes the job's function and whose key type matches ``SIZE``, else it ends
@@ -1089,10 +1089,11 @@ Function reset
 A pulse on ``flr_req[f]`` resets function f. All of f's queues stop fetching,
 its jobs are dropped wherever they are (no completion is written), engines
 running its jobs abort and their contexts are zeroized, outstanding reads of f
-are voided (their data is dropped on return), unsent beats of f's issued write
-bursts go out with ``WSTRB = 0``, and the key slots whose owner mask includes
-f are zeroized. The queue blocks of f's queues return to their reset values,
-and the binding stays. ``flr_done[f]`` pulses when all of this is done and
+are voided (their data is dropped on return), beats of f's issued write bursts
+that are first valid after the first cycle of f's set go out with
+``WSTRB = 0``, and the key slots whose owner mask includes f are zeroized.
+The queue blocks of f's queues return to their reset values, and the binding
+stays. ``flr_done[f]`` pulses when all of this is done and
 every write burst of f has received its write response, within 2,000 cycles
 of ``flr_req[f]``, however many functions are reset at the same time.
 While an FLR of f waits for its set or is in service, accesses to f's page
@@ -1105,30 +1106,65 @@ Resets are served in sets. Every request that has arrived while no set is in
 service starts a set in the next cycle, and every unit drops the work of all
 functions of the set at once. A request that arrives while a set is in service
 waits, and the waiting requests form the next set when the current one ends.
-A function whose reset waits is not fetched and writes no completion. When
-its set is served, its jobs are dropped as above. A set ends when every unit
+A function whose reset waits is not fetched, and no completion write of it is
+begun from the cycle after its request is sampled. A completion write is begun
+when the memory master takes it from the queue manager, at the latest in the
+cycle in which its AW request is first valid. One begun up to the cycle in
+which the request is sampled is finished as the table of requests that meet
+says. When the set is served,
+the function's jobs are dropped as above. A set ends when every unit
 has dropped the work of its functions and every write burst of them has its
 write response, and ``flr_done`` pulses in that cycle. A set takes at most
-999 cycles, so a request waits at most one set and is done within the next.
+999 cycles (derived below), so a request waits at most one set and is done
+within the next.
 
 The AXI ID of a dropped job's reads stays in use until the last beat of each
 of its voided reads has returned, so a job that takes the ID later never
 receives such data.
 
-These bounds assume that the memory returns every read beat, takes every
-write beat and returns every write response within 500 cycles of the cycle
-in which it could. A set cannot end before the memory has returned the beats
-of its voided reads and taken the zero-strobe beats of its issued bursts, so
-a slower memory lengthens the set by the excess.
+These bounds assume that the memory finishes every burst within 300 cycles of
+the cycle in which its AR or AW request is first valid. A read is finished
+when its last beat has returned, and a write when its last beat has been taken
+and its response has returned. Cycles in which the memory waits for a write
+beat that the block has not yet offered are not counted, and a wait behind
+the block's other bursts is counted. A slower memory lengthens a set by the
+excess.
+
+We derive the set time from this bound, counting from the first cycle s of
+the set:
+
+- The bursts outstanding at s (at most 16 reads and 8 writes) are finished
+  by s + 380. The 80 cycles cover the words of the one result write the
+  dispatcher may be sending, which it offers at one word a cycle (at most 66
+  words).
+- Bursts of the set's functions that are not yet issued at s belong to at
+  most one read request and two write requests (the one being split and the
+  one presented next), at most three bursts each. They are issued by s + 386,
+  as the outstanding ones finish, and are finished by s + 782, which allows
+  96 cycles for their zero-strobe beats at one a cycle.
+- The dispatcher acks about 140 cycles after the last voided read beat has
+  returned and its held write data has been taken, because it still
+  zeroizes the contexts (``test-dispatch`` measures 138 to 142 cycles). We
+  allow 150. The
+  DMA acks when the last write response has returned, and the key store's
+  zeroization (at most 512 cycles) runs beside both.
+
+A set therefore takes at most about 935 cycles, within the 999 budgeted.
 
 An FLR of the PF (``flr_req[0]``) resets all 64 functions, all PF registers
 and all slots, and pulses ``flr_done[0]`` only. A VF whose FLR is in the same
 set gets its own ``flr_done`` as well.
 
 A falling ``func_enable[f]`` drops f's work in the same way, but keeps its
-registers, ring state and key slots and pulses no ``flr_done``. The SQ slots
-of dropped jobs count as consumed. While ``func_enable[f]``
-is low, f's queues are not fetched.
+registers, ring state and key slots and pulses no ``flr_done``. It waits and
+is served in a set like a reset request. While it waits, f is not fetched,
+even if ``func_enable[f]`` rises again, and no completion write of f is begun.
+A completion whose CQ slot the queue manager had already taken when the set
+started is still written after the set, because f's ring state stays, but it
+raises no interrupt. The SQ slots of dropped jobs count as consumed. While
+``func_enable[f]`` is low, f's queues are not fetched. A tamper while f waits
+or is in service ends f's jobs in the same way, with no completion apart from
+the ones just named, whose status then follows the tamper rule.
 
 Jobs of other functions continue and complete correctly.
 
@@ -1181,13 +1217,21 @@ Requests that meet
    * - FLR of f and a job of f in fetch, decode, staging, run or unload
      - Job dropped, no completion, outstanding reads voided
    * - FLR of f and a KEY_LOAD with f in its target mask
-     - Load cancelled, slot empty, job dropped if it belongs to f, else
-       KEY_REVOKED. A load whose slot has already turned VALID has
-       succeeded; the FLR then clears the slot and the KEY_LOAD keeps its
-       SUCCESS status
+     - Load cancelled, slot empty when ``flr_done[f]`` pulses, job dropped if
+       it belongs to f, else KEY_REVOKED. The set cancels a reservation made
+       up to its first cycle. A KEY_LOAD that is not f's own is not stopped:
+       it runs on, its writes to the slot are refused, and it ends
+       KEY_REVOKED at its commit, which can come after ``flr_done[f]``. Its
+       context is zeroized when it ends, as for every job. A reservation made
+       after the first cycle of the set is served as usual. A load whose slot
+       has already turned VALID (at its commit) has succeeded; the FLR then
+       clears the slot and the KEY_LOAD keeps its SUCCESS status
    * - FLR of f and the completion write of f's job
-     - A completion whose write was issued is finished and its response
-       awaited, but raises no interrupt
+     - A completion write begun up to the cycle in which ``flr_req[f]`` is
+       sampled is finished and its response awaited, but raises no interrupt. Its W beat carries
+       the completion if it is first valid by the first cycle of f's set,
+       and goes out with ``WSTRB = 0`` after that. No other completion of f
+       is written
    * - Tamper and any job
      - Job ends TAMPER, except jobs dropped by an FLR, DESC_ERROR
        completions and completions whose W beat was valid before the
@@ -1213,7 +1257,10 @@ Requests that meet
      - The VF set ends with its ``flr_done`` pulses, then the PF set resets
        every function
    * - FLR of f and the rise of ``tamper`` in one cycle
-     - f's jobs are dropped with no completion, other jobs end TAMPER
+     - f's jobs are dropped with no completion, other jobs end TAMPER. A
+       completion write of f begun up to that cycle follows the row on
+       completion writes, and if its beat is written, its status follows the
+       tamper rule
 
 Root-of-trust build
 ===================
