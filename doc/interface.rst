@@ -1135,7 +1135,7 @@ the set:
 
 - The bursts outstanding at s (at most 16 reads and 8 writes) are finished
   by s + 380. The 80 cycles cover the words of the one result write the
-  dispatcher may be sending, which it offers at one word a cycle (at most 66
+  dispatcher may be sending, which it offers at one word a cycle (at most 64
   words).
 - Bursts of the set's functions that are not yet issued at s belong to at
   most one read request and two write requests (the one being split and the
