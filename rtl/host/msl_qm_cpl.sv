@@ -139,6 +139,7 @@ module msl_qm_cpl
   // waiting at its request during an FLR of that function is withdrawn too.
   assign dropped_now = entry_dropped[entry] || (drop_valid && reset_funcs[func]);
   assign in_flr = reset_flr[func];
+
   // HELD WHILE A RESET WAITS
   // A function whose reset waits writes no completion, so a completion taken
   // just before the request reached the registers is held at its request
