@@ -21,6 +21,7 @@ module msl_qm_chk
     input logic reset_valid,
     input logic [NUM_FUNCS-1:0] reset_flr,
     input logic reset_ack,
+    input logic [NUM_FUNCS-1:0] func_running,
 
     // RING ORDER
     input addr_t                   sq_base      [NUM_QUEUES],
@@ -33,7 +34,14 @@ module msl_qm_chk
     input logic   [ NUM_FUNCS-1:0] reset_funcs,
     input logic                    fetch_discard,
     input queue_t                  fetch_queue,
-    input queue_t                  cpl_queue
+    input queue_t                  cpl_queue,
+
+    // DESCRIPTOR HAND-OVER
+    input logic fetch_last_beat,
+    input logic fetch_error,
+    input logic fetch_tamper,
+    input logic fetch_in_reset,
+    input logic fetch_out_full
 );
 
   interrupt_held :
@@ -50,14 +58,33 @@ module msl_qm_chk
       rd_req_addr
   ));
 
+  // No completion request is taken while its function's reset waits. A
+  // disabled function's set clears the wait, and its completions with a
+  // reserved CQ slot are written afterwards.
+  logic [NUM_FUNCS-1:0] set_served;
+
+  for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_served
+    always_ff @(posedge clk) begin
+      if (!rst_n || func_running[f]) set_served[f] <= 1'b0;
+      else if (reset_valid && reset_funcs[f]) set_served[f] <= 1'b1;
+    end
+  end
+
   // A completion of a function whose FLR is in service is withdrawn at its
   // request. The DMA holds such a request without taking anything from it.
+  // One whose function stops running (its reset waits) is withdrawn until
+  // the set is served.
   completion_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_req_valid && !wr_req_ready && !(reset_valid && reset_flr[wr_req_func]) |=>
-      wr_req_valid && $stable(
+      (wr_req_valid && $stable(
       wr_req_addr
-  ));
+  )) || (!func_running[wr_req_func] && !set_served[wr_req_func]));
+
+  completion_not_while_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_req_valid && wr_req_ready |->
+      func_running[wr_req_func] || set_served[wr_req_func] || (reset_valid && reset_funcs[wr_req_func]));
 
   completion_data_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -196,37 +223,49 @@ module msl_qm_chk
   fetched_descriptor_completed :
   assert property (@(posedge clk) disable iff (!rst_n) lost == '0);
 
+  // A good descriptor is held for the dispatcher, whatever the set in service drops
+  descriptor_held_for_dispatch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_last_beat && !fetch_discard && !fetch_error && !fetch_tamper && !fetch_in_reset |=>
+      fetch_out_full);
+
 endmodule
 
 bind msl_qm msl_qm_chk u_msl_qm_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .irq_valid    (irq_valid),
-    .irq_ready    (irq_ready),
-    .irq_queue    (irq_queue),
-    .irq_func     (irq_func),
-    .rd_req_valid (desc_rd.req_valid),
-    .rd_req_ready (desc_rd.req_ready),
-    .rd_req_addr  (desc_rd.req_addr),
-    .wr_req_valid (cpl_wr.req_valid),
-    .wr_req_ready (cpl_wr.req_ready),
-    .wr_req_addr  (cpl_wr.req_addr),
-    .wr_req_func  (cpl_wr.req_func),
-    .wr_data_valid(cpl_wr.data_valid),
-    .wr_data_ready(cpl_wr.data_ready),
-    .wr_data      (cpl_wr.data),
-    .reset_valid  (fnrst.valid),
-    .reset_flr    (fnrst.flr),
-    .reset_ack    (fnrst.ack),
-    .sq_base      (qcfg.sq_base),
-    .cq_base      (qcfg.cq_base),
-    .log2_size    (qcfg.log2_size),
-    .bind_func    (qcfg.bind_func),
-    .ring_reset   (qcfg.ring_reset),
-    .idle         (qcfg.idle),
-    .cpl_error    (qcfg.cpl_error),
-    .reset_funcs  (fnrst.funcs),
-    .fetch_discard(u_fetch.discard),
-    .fetch_queue  (u_fetch.queue),
-    .cpl_queue    (u_cpl.queue)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .irq_valid      (irq_valid),
+    .irq_ready      (irq_ready),
+    .irq_queue      (irq_queue),
+    .irq_func       (irq_func),
+    .rd_req_valid   (desc_rd.req_valid),
+    .rd_req_ready   (desc_rd.req_ready),
+    .rd_req_addr    (desc_rd.req_addr),
+    .wr_req_valid   (cpl_wr.req_valid),
+    .wr_req_ready   (cpl_wr.req_ready),
+    .wr_req_addr    (cpl_wr.req_addr),
+    .wr_req_func    (cpl_wr.req_func),
+    .wr_data_valid  (cpl_wr.data_valid),
+    .wr_data_ready  (cpl_wr.data_ready),
+    .wr_data        (cpl_wr.data),
+    .reset_valid    (fnrst.valid),
+    .reset_flr      (fnrst.flr),
+    .reset_ack      (fnrst.ack),
+    .func_running   (qcfg.func_enable),
+    .sq_base        (qcfg.sq_base),
+    .cq_base        (qcfg.cq_base),
+    .log2_size      (qcfg.log2_size),
+    .bind_func      (qcfg.bind_func),
+    .ring_reset     (qcfg.ring_reset),
+    .idle           (qcfg.idle),
+    .cpl_error      (qcfg.cpl_error),
+    .reset_funcs    (fnrst.funcs),
+    .fetch_discard  (u_fetch.discard),
+    .fetch_queue    (u_fetch.queue),
+    .cpl_queue      (u_cpl.queue),
+    .fetch_last_beat(u_fetch.last_beat),
+    .fetch_error    (u_fetch.fetch_end_error),
+    .fetch_tamper   (u_fetch.entry_tamper[u_fetch.entry]),
+    .fetch_in_reset (u_fetch.reset_funcs[u_fetch.func]),
+    .fetch_out_full (u_fetch.out_full)
 );
