@@ -59,6 +59,7 @@ module msl_mmul_chk #(
     input logic                                                      clear_all,
     input logic                                                      pick_valid,
     input logic              [      SLOT_ID_BITS-1:0]                pick_slot,
+    input logic              [                   6:0]                pick_beat,
     input logic                                                      drain_done,
     input logic              [      SLOT_ID_BITS-1:0]                drain_done_slot,
     input logic                                                      head_valid,
@@ -66,8 +67,14 @@ module msl_mmul_chk #(
     input logic              [         WORD_BITS-1:0]                head_word,
     input logic                                                      prep_start,
     input logic                                                      stream_valid,
+    input logic                                                      stream_last,
+    input msl_pkg::words_t                                           stream_words,
+    input logic                                                      stream_guard,
     input logic              [      SLOT_ID_BITS-1:0]                stream_source,
-    input logic              [      SLOT_ID_BITS-1:0]                view_slot
+    input logic              [      SLOT_ID_BITS-1:0]                view_slot,
+    input logic                                                      lane_valid,
+    input logic              [      SLOT_ID_BITS-1:0]                lane_slot,
+    input logic              [                   6:0]                lane_beat
 );
 
   import msl_pkg::*;
@@ -262,8 +269,36 @@ module msl_mmul_chk #(
       stream_valid |-> (view_slot == stream_source)
       || ((res_row_valid != '0) && (res_row_slot == stream_source)));
 
+  // b_s of a streamed B leaves the pipe in the row of word s as the last beat is selected
+  logic guard_half;
+  assign guard_half = stream_words[3];
+
+  stream_guard_found :
+  assert property (@(posedge clk) disable iff (!rst_n || clear_all)
+      stream_valid && stream_last |-> res_row_valid[guard_half] && (res_row_slot == stream_source)
+      && (res_row_index[guard_half] == stream_words[6:3]));
+
   stream_start_taken :
   cover property (@(posedge clk) disable iff (!rst_n) prep_start && pick_valid);
+
+  stream_guard_set :
+  cover property (@(posedge clk) disable iff (!rst_n) stream_valid && stream_last && stream_guard);
+
+  // PICK TO LANES
+  // Every beat, streamed or not, reaches the lane registers three cycles after its pick, so two
+  // beats never meet in one lane cycle.
+  pick_reaches_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n || clear_all)
+      pick_valid |-> ##3 lane_valid && (lane_slot == $past(
+      pick_slot, 3
+  )) && (lane_beat == $past(
+      pick_beat, 3
+  )));
+
+  lanes_follow_pick :
+  assert property (@(posedge clk) disable iff (!rst_n || clear_all) lane_valid |-> $past(
+      pick_valid, 3
+  ));
 
 endmodule
 
@@ -324,6 +359,7 @@ bind msl_mmul msl_mmul_chk #(
     .clear_all(clear_all),
     .pick_valid(pick_valid),
     .pick_slot(pick_slot),
+    .pick_beat(pick_beat),
     .drain_done(drain_done),
     .drain_done_slot(drain_done_slot),
     .head_valid(head_valid),
@@ -331,6 +367,12 @@ bind msl_mmul msl_mmul_chk #(
     .head_word(head_word),
     .prep_start(prep_start),
     .stream_valid(issue_info.valid && issue_info.stream),
+    .stream_last(issue_info.last),
+    .stream_words(issue_info.words),
+    .stream_guard(issue_info.b_guard),
     .stream_source(slot_b_src[issue_info.slot]),
-    .view_slot(view_slot)
+    .view_slot(view_slot),
+    .lane_valid(beat_q[0].valid),
+    .lane_slot(beat_q[0].slot),
+    .lane_beat(beat_q[0].beat)
 );

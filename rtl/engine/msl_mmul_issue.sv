@@ -357,8 +357,12 @@ module msl_mmul_issue
         ((select_q.row + acc_row_t'(1) >= issue_rows) ? '0 : select_q.row + acc_row_t'(1));
     info.guard_word = (BANK_BITS + 1)'(slot_cmd[issue_slot].words - issue_offset + 7'd1);
     info.a_word = issue_a;
-    info.b_guard = select_q.stream ? stream_word(
-        slot_cmd[issue_slot].words, slot_b_src[issue_slot]) [0] : slot_b_guard[issue_slot];
+    // b_s is only read by the last beat, where it sits in the row leaving the pipe with word s
+    info.b_guard = slot_b_guard[issue_slot];
+    if (select_q.stream)
+      info.b_guard = select_q.last && stream_word(
+        slot_cmd[issue_slot].words, slot_b_src[issue_slot]
+      ) [0];
     info.stream = select_q.stream;
     info.stream_a = select_q.stream && (issue_beat == '0) && slot_a_fwd[issue_slot]
         && (slot_a_src[issue_slot] == slot_b_src[issue_slot]);
