@@ -828,6 +828,7 @@ module tb_mmul;
     int guard = 0;
     int acc_words = 0;
     int registers;
+    int flops;
     while (dut.scrub_busy && guard < 1000) begin
       @(posedge clk);
       guard++;
@@ -835,19 +836,28 @@ module tb_mmul;
     // set and cleared at falling edges, so exactly one rising edge sees the request
     @(negedge clk);
     peek_request = 1'b1;
+    peek_lanes = 1'b1;
+    flops = nonzero_flops();
+    registers = nonzero_registers() + flops;
     @(negedge clk);
     peek_request = 1'b0;
+    peek_lanes   = 1'b0;
     foreach (acc_nonzero[bank]) acc_words += acc_nonzero[bank];
-    registers = nonzero_registers();
+    foreach (lane_nonzero[lane]) begin
+      if ((lane_nonzero[lane] != 0) && (flops == 0)) flops_first = "lane digit products";
+      flops += lane_nonzero[lane];
+      registers += lane_nonzero[lane];
+    end
     if (dut.scrub_busy) $display("TEST %s FAIL scrub still running", name);
     else if ((acc_words == 0) && (registers == 0))
       $display("TEST %s PASS scrub done %0d cycles after the check began", name, guard);
     else
       $display(
-          "TEST %s FAIL %0d accumulator words or valid bits and %0d registers hold data",
+          "TEST %s FAIL %0d accumulator words or valid bits and %0d registers hold data%s",
           name,
           acc_words,
-          registers
+          registers,
+          (flops != 0) ? {", first ", flops_first} : ""
       );
     $fflush();
   endtask
@@ -1050,6 +1060,7 @@ module tb_mmul;
     end
     check_records($sformatf("mmul-single-%0d", bits));
 
+    reset_distances();
     chain_watch = 1'b1;
     for (int index = 0; index < count; index++) begin
       int dst = 3 + (index % 4);
@@ -1079,6 +1090,7 @@ module tb_mmul;
   endtask
 
   `include "tb_mmul_bound.svh"
+  `include "tb_mmul_stream.svh"
 
   // two dependent chains on two moduli, their products issued alternately as RSA CRT does
   longint pair_first        [2][$];
@@ -1089,7 +1101,10 @@ module tb_mmul;
       pair_first[dut.issue_info.mod_entry].push_back(cycle);
   end
 
-  task automatic measure_pair_chain(input int bits, input int count, input real target);
+  // With stated_distance set, the period and the largest start distance D are compared with the
+  // multiplier note's figures, and the chains must begin with last beats two cycles apart.
+  task automatic measure_pair_chain(input int bits, input int count, input real limit,
+                                    input int stated_distance = 0, input int delay = 0);
     int words = (bits + WORD_BITS - 1) / WORD_BITS;
     real period[2];
     rd_stall_pct  = 0;
@@ -1104,15 +1119,19 @@ module tb_mmul;
     pair_first[1].delete();
 
     pair_watch = 1'b1;
+    reset_distances();
+    distance_watch = 1'b1;
     for (int index = 0; index < count; index++) begin
       for (int entry = 0; entry < 2; entry++) begin
         int source = entry + 2 * (index % 4);
         int dst = entry + 2 * ((index + 1) % 4);
         issue_product(MUL_AB, entry, 0, source, source, dst);
+        if ((index == 0) && (entry == 0)) repeat (delay) @(posedge clk);
       end
     end
     wait_records();
     pair_watch = 1'b0;
+    distance_watch = 1'b0;
     check_records($sformatf("mmul-pair-chain-%0d", bits));
 
     for (int entry = 0; entry < 2; entry++) begin
@@ -1124,9 +1143,33 @@ module tb_mmul;
       end
       period[entry] = real'(pair_first[entry][count-1] - pair_first[entry][2]) / real'(count - 3);
     end
-    report_figure($sformatf("mmul-figure-pair-chain-%0d", bits),
-                  (period[0] > period[1]) ? period[0] : period[1], target,
+    if (stated_distance == 0) begin
+      report_figure($sformatf("mmul-figure-pair-chain-%0d", bits),
+                    (period[0] > period[1]) ? period[0] : period[1], limit,
+                    "cycles per product of each of two interleaved chains");
+      return;
+    end
+    report_stated($sformatf("mmul-figure-pair-chain-%0d", bits),
+                  (period[0] > period[1]) ? period[0] : period[1], limit,
                   "cycles per product of each of two interleaved chains");
+    if (offset_first != 2)
+      $display(
+          "TEST mmul-figure-start-distance-%0d-pair FAIL first last beats %0d cycles apart",
+          bits,
+          offset_first
+      );
+    else if ((distance_count[0] != count - 1) || (distance_count[1] != count - 1))
+      $display(
+          "TEST mmul-figure-start-distance-%0d-pair FAIL saw %0d and %0d dependent starts",
+          bits,
+          distance_count[0],
+          distance_count[1]
+      );
+    else
+      report_stated($sformatf("mmul-figure-start-distance-%0d-pair", bits),
+                    real'((distance_max[0] > distance_max[1]) ? distance_max[0] : distance_max[1]),
+                    real'(stated_distance),
+                    "cycles from last-iteration beat 0 to dependent beat 0");
   endtask
 
   // ===========================================================================
@@ -1207,6 +1250,9 @@ module tb_mmul;
     abort_in_state(ALL_BUSY, "mmul-abort-all-busy", 256, 0);
     wr_stall_pct = 0;
     abort_in_state(STATE_HOLD, "mmul-abort-hold", 256, 90);
+    for (int offset = 0; offset <= 12; offset++) begin
+      abort_in_stream((WORD_BITS == 64) ? 1024 : 256, offset);
+    end
     wr_stall_pct = 20;
     run_batch("mmul-after-aborts", 384, 1'b0, 30, 40, 1'b0);
     run_clear("mmul-clear-after-batch");
@@ -1217,8 +1263,11 @@ module tb_mmul;
       measure_stream(1024, 60, "mmul-figure-interval-1024", 64.0, 1'b1);
       measure_chain(256, 12);
       measure_chain(1024, 6);
-      measure_chain(2048, 4, 1'b0);
+      chain_beside_product(256);
+      measure_lone_chain(2048, 5, 260.0);
       measure_pair_chain(1024, 12, 128.0);
+      measure_pair_chain(384, 12, 44.0, 16);
+      measure_pair_chain(256, 12, 30.0, 15);
     end else begin
       measure_chain(256, 12, 1'b0);
       measure_chain(1024, 4, 1'b0);

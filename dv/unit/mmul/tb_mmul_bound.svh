@@ -62,6 +62,9 @@
   // edge moduli at the curve and RSA sizes that fit the largest slot
   task automatic bound_full_size();
     int bound_sizes[$] = '{256, 384, 521, 1024, 2048, 4096};
+    stream_guard_ones = 0;
+    stream_last_beats = 0;
+    stream_guard_watch = 1'b1;
     foreach (bound_sizes[index]) begin
       int bits = bound_sizes[index];
       if ((bits + WORD_BITS - 1) / WORD_BITS > MAX_WORDS) continue;
@@ -72,5 +75,17 @@
 
       bound_edges($sformatf("mmul-bound-%0d-top-ones", bits), bits, SHAPE_TOP_ONES, 4);
       bound_edges($sformatf("mmul-bound-%0d-top-bit", bits), bits, SHAPE_TOP_BIT, 4);
+    end
+    stream_guard_watch = 1'b0;
+
+    // A squaring from a producer result of 2^(64s) or more must have taken b_s from the pipe.
+    // The start is built at four or more lanes only.
+    if (LANES >= 8) begin
+      if (stream_guard_ones == 0)
+        $display("TEST mmul-bound-stream-guard FAIL no streamed start with b_s of one in %0d",
+                 stream_last_beats);
+      else
+        $display("TEST mmul-bound-stream-guard PASS %0d of %0d streamed starts with b_s of one",
+                 stream_guard_ones, stream_last_beats);
     end
   endtask
