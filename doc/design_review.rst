@@ -369,8 +369,7 @@ figures 129 (two 1,024-bit chains) and 30 (a 256-bit chain) follow from the
 schedule, the bound below 2N holds (checked at 4 to 64 words with 300 moduli
 per size), and which path a consumer takes depends on the command sequence
 only. The RSA-2048 sign fits 200,000 cycles up to 131 cycles per chain
-product. The rows below are the faults found. None of them has been fixed
-on this tree, and each is listed in the README's known issues.
+product. The rows below are the faults found and what was done about each.
 
 .. list-table::
    :header-rows: 1
@@ -389,55 +388,64 @@ on this tree, and each is listed in the README's known issues.
        normal-path beat picked at L+5 and the streamed beat picked at L+6
        meet in one lane cycle
      - medium
-     - Pick the start at L+5, one cycle after the c pass is won, and state one
-       pick-to-lane latency for every beat
-     - Not covered. Needs an assertion of four cycles from pick to lanes and
-       of one beat per lane cycle, and a 256-bit chain beside an
-       independent product two cycles behind its producer
+     - The RTL has three stages for every beat (pick, address, select), and
+       the pipeline table was wrong. The table now gives pick at L-3. A pick
+       at L+5 would need m0 a cycle sooner, so the chain figure stays at 129
+     - ``msl_mmul_chk`` asserts ``pick_reaches_lanes`` and
+       ``lanes_follow_pick`` in every ``test-mmul`` and ``test-mmul-w16``
+       case. The 256-bit chain beside an independent product two cycles
+       behind its producer was not written
    * - D2
      - The streamed B words of iteration 0 are words 0 to s - 1. The guard
        word b_s of a producer result at or above 2^(64s) is not named as a
        source, and the B store's guard row is copied after iteration 0's
        last read
      - medium
-     - Take b_s from the resolve pipe's guard-row output in iteration 0, and
-       extend ``stream_word_found`` to it
-     - ``test-mmul`` cases ``mmul-bound-*`` (dependent squarings from 2N - 1
-       with the top word of N all ones) pass on this tree, but whether each
-       of those squarings took the streamed start is not checked, and a cover
-       point for a streamed guard word of one is not written
+     - The RTL already took b_s for the last streamed beat from the row
+       output that holds word s. The other streamed beats now carry zero in
+       place of b_s, which they never read, and the note names the source
+     - ``stream_guard_found`` (asserted) and ``stream_guard_set`` (cover).
+       ``test-mmul`` case ``mmul-bound-stream-guard`` fails unless a
+       streamed start of the dependent squarings from 2N - 1 takes a b_s of
+       one (6 of 30 did)
    * - D3
      - The clear on abort does not list the store's row register that holds a
        row taken from the resolve pipe for the drain, nor where a_1 is held
        from L+8 to L+12 of a streamed start
      - medium
-     - Add both to the clear and to the list
-     - Not covered. Needs the storage-clear check with the abort swept over
-       L to L+12 of a streamed start
+     - Both were already cleared in the RTL. The list now names them, and
+       the beat records beside the lanes that hold a_1
+     - ``test-mmul`` cases ``mmul-abort-start-1024-at-0`` to ``-at-12``
+       (every data flop in the cycle after the clear, then the RAMs after
+       the scrub)
    * - D4
      - A 2,048-bit chain alone: iteration 1 of the consumer is a candidate
        only once its rows are in, so it starts at L+20 and a product takes
        260 cycles, not 257
      - low
-     - Make iteration 1 a candidate row by row, or state 260
-     - Not covered. Needs the figure of a lone 2,048-bit chain over three
-       or more products
+     - Not fixed. The note states 260
+     - ``test-mmul`` case ``mmul-figure-chain-2048`` (260 over three
+       products)
    * - D5
      - A c pass that loses the preparation multiplier to an m0 pass falls
        back to the present path (D = 17). This is not limited to two 256-bit
        producers: two interleaved P-384 chains meet it on every product,
        and a 256-bit dependent product then takes 38 cycles
      - low
-     - Delay the losing c pass by one cycle (D = 10) instead of the fallback,
-       or state the worst case in the budget
-     - Not covered. Needs two interleaved P-384 chains and two 256-bit chains
-       two cycles apart, with D measured on both
+     - Not fixed. Measured, the loss comes once per pair of chains, with
+       D = 15 (256 bits) or 16 (384 bits), and moves the chains apart so
+       that every later start is at D = 9. The note states these figures
+     - ``test-mmul`` cases ``mmul-figure-pair-chain-384``,
+       ``mmul-figure-start-distance-384-pair``,
+       ``mmul-figure-pair-chain-256`` and
+       ``mmul-figure-start-distance-256-pair``
    * - D6
      - The figure before the change for a 256-bit chain is 38 by the
        document's own numbers, not 36, and the 128-cycle target is stricter
        than the sign needs (131)
      - low
-     - Correct the document
+     - The note now gives 38. The 128-cycle target is the requirement's
+       and stays
      - Document only
 
 Function reset sets

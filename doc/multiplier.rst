@@ -117,7 +117,10 @@ Pipeline
 --------
 
 Cycles are counted from the lane start L of a beat, the cycle in which its
-operands sit in the lane input registers.
+operands sit in the lane input registers. Every beat, a streamed one
+included, is picked at L-3 and reaches the lanes three cycles later, and
+``msl_mmul_chk`` asserts this (``pick_reaches_lanes``, ``lanes_follow_pick``).
+Since all beats take the one path, two beats never meet in a lane cycle.
 
 .. list-table::
    :header-rows: 1
@@ -126,18 +129,15 @@ operands sit in the lane input registers.
    * - Cycle
      - Stage
      - Work
-   * - L-4
-     - pick
-     - One slot is chosen from registered flags (booked, ready, continuing
-       iteration) and registered with its beat and iteration numbers
    * - L-3
-     - address
-     - Row base of the slot plus beat offset for the B store, word address
-       of a_{i+1}, cache row, accumulator rows of both window halves. All are
-       registered, one copy per lane group and per accumulator bank
+     - pick
+     - One slot is chosen from registered flags (pending, rows in,
+       continuing iteration) and registered with its beat and iteration
+       numbers
    * - L-2
-     - read
-     - Addresses at the RAM inputs, taken at the end of the cycle
+     - address
+     - Row base of the slot plus beat offset at the B RAM inputs, taken at
+       the end of the cycle. The cache row is read into a register
    * - L-1
      - select
      - RAM data, valid masking, words past the value forced to zero, into the
@@ -315,27 +315,49 @@ arithmetic of a product is not touched. Three changes are needed.
   (words 4j to 4j+3) are in the resolve pipe's last stage in cycle L+8+j,
   either in its word buffer with the words emitted in that cycle or in the
   row output registers. The select stage takes them from there in
-  iteration 0. When A is the same producer, the quotient path of iteration 0
-  takes a_1 from word 1 of beat 0's B words, because the copy has not yet
-  written A row 0. From iteration 1 on every word comes from the stores,
-  written by the copy, which now also serves a consumer in RUN, and a slot
-  in RUN is a candidate only once its rows are in.
+  iteration 0. The guard word b_s is needed by the last beat only, and in
+  that cycle it is in the row output register of the row that holds word
+  s, which the producer's last beat completes. The guard row is copied
+  into the B store after iteration 0 has read it, so iteration 0 never
+  takes b_s from the store. When A is the same producer, the quotient path
+  of iteration 0 takes a_1 from word 1 of beat 0's B words, because the
+  copy has not yet written A row 0. From iteration 1 on every word comes
+  from the stores, written by the copy, which now also serves a consumer in
+  RUN, and a slot in RUN is a candidate only once its rows are in.
 
 The start is taken by the lowest-numbered consumer that names the producer as
 its B source, is waiting for its c pass, and has A either loaded or from the
 same producer. Every other consumer, and a start whose c pass or pick is
 lost, keeps the present path: m0 waits in the slot's m register and the
-consumer is picked once its rows are in. A start m0 pass wins the
-preparation multiplier over a start c pass in the same cycle, which happens
-only for two 256-bit producers whose last beats are two cycles apart. Which
-path a consumer takes depends on the command sequence only, never on data.
+consumer is picked once its rows are in. Which path a consumer takes depends
+on the command sequence only, never on data.
+
+A start m0 pass wins the preparation multiplier over a start c pass in the
+same cycle. This happens whenever the last-iteration beats 0 of two
+producers are two cycles apart, which is not limited to 256-bit chains. Two
+interleaved P-384 chains meet it too, because their iterations of two beats
+each put q's last beat 0 two cycles behind p's. The losing consumer starts at
+D = 15 (256 bits) or 16 (384 bits). That moves its chain by six or seven
+cycles, so the two chains are no longer two cycles apart and every later
+start of both is at D = 9. In the measured pairs of chains the loss came
+once per pair, on the first dependent product, and not on every product.
+
+We did not delay the losing c pass by a cycle. At D = 10 the last streamed
+beat would be selected one cycle after the producer's last rows have left
+the row output registers, so the pipe would need a second pair of row
+registers (1,024 flops) to hold them, for a cost that comes once per pair of
+chains.
 
 The checker asserts that x0 equals word 0 of the resolved row
-(``head_matches_row``) and that the resolve pipe's last stage or its row
+(``head_matches_row``), that the resolve pipe's last stage or its row
 outputs belong to the producer whenever a streamed beat is selected
-(``stream_word_found``), and it covers a start that wins its pick
-(``stream_start_taken``). The words themselves are checked through the
-products, which the testbench compares with OpenSSL.
+(``stream_word_found``), and that the last streamed beat finds the
+producer's row of word s at the row outputs (``stream_guard_found``). It
+covers a start that wins its pick (``stream_start_taken``) and a streamed
+b_s of one (``stream_guard_set``). The words themselves are checked through
+the products, which the testbench compares with OpenSSL. Case
+``mmul-bound-stream-guard`` of ``test-mmul`` fails unless at least one
+streamed start of the dependent squarings from 2N - 1 takes a b_s of one.
 
 At 16-bit words and two lanes the window of beat 0 holds too few positions,
 so the start is built only at four or more lanes. ``test-mmul-w16`` and the
@@ -383,17 +405,25 @@ p's last-iteration beat 0, with q four cycles behind p:
      - quotient loop met with a cycle to spare
 
 Each chain advances one product per 15·8 + 9 = 129 cycles, with one idle
-lane cycle in every 129.
+lane cycle in every 129. Picking p' at L+5 would not bring this to 128. The
+beat would be selected at L+7 for the lanes at L+8, but m0 reaches the
+select stage only at L+8.
 
 A 2,048-bit chain alone has eight beats per iteration, more than the
 quotient loop, so it fills the lanes by itself. Its consumer starts at L+9
 while the producer's last iteration runs from L to L+7, which leaves one idle
-lane cycle per product of 256 beats. Beat j of iteration 0 again finds its
-words in the pipe in cycle L+8+j.
+lane cycle. Beat j of iteration 0 again finds its words in the pipe in cycle
+L+8+j. Iteration 1, however, is a candidate only once the copy has written
+every B row, and the last ones leave the pipe with the producer's last beat.
+It starts at L+20 rather than L+17, so the chain advances one product every
+260 cycles, with four idle lane cycles per product
+(``mmul-figure-chain-2048``). Making iteration 1 a candidate row by row
+would bring this to 257. It is not built.
 
 A 256-bit chain (the P-256 programs) has one beat per iteration. The
 producer's iterations start at L-21, L-14, L-7 and L, and the consumer starts
-at L+9, so a dependent product follows every 30 cycles, against 36 before.
+at L+9, so a dependent product follows every 30 cycles. With D = 17 before
+the start passes the same count gives 38.
 
 Results below 2N
 ----------------
@@ -433,14 +463,26 @@ Abort and the clear of secrets
 ------------------------------
 
 Abort, ``MUL_CLEAR``, function reset and reset clear in one cycle every flop
-that can hold a job's value or control: slot states and pending bits, the
-pick, address and select registers, the modulus cache and both n' words, the
-per-slot c, m, a, a_0 and b0 words, the preparation, a·c and quotient
-multipliers, the lane pipelines, the accumulator window and bypass registers,
-the resolve pipe, the copy's row register, the drain's output and spare
-registers, and every valid bit. The clear wins over
-a write or a valid bit set at the same edge. A RAM read in flight returns
-data into a select register that is already cleared and does not load it.
+that can hold a job's value or control:
+
+- slot states and pending bits, and the pick, address and select registers;
+- the modulus cache and both n' words;
+- the per-slot c, m, a, a_0 and b0 words and guard bits;
+- the preparation, a·c and quotient multipliers with their tags;
+- the lane pipelines and the beat records beside them;
+- the accumulator window and bypass registers;
+- the resolve pipe;
+- the store's two row registers that hold a row taken from the resolve pipe,
+  one for a copy and one for the drain;
+- the drain's output and spare registers;
+- every valid bit.
+
+A streamed start holds a_1 in the beat records as word 1 of beat 0's B
+words, from L+9 to L+12 of the producer's schedule, and then in the a·c
+multiplier and the A word register beside it. Before L+9 it is only in the
+resolve pipe. The clear wins over a write or a valid bit set at the same
+edge. A RAM read in flight returns data into a select register that is
+already cleared and does not load it.
 Port writes, wb, rel and forwarding valid are gated with abort in the abort
 cycle itself. The unit is idle again in the cycle after the clear, as now,
 so the engine's done comes at the same cycle count.
@@ -462,6 +504,11 @@ lanes).
 At the accumulator, the bypass register wins over the valid mask: the first
 beat that writes a row and the next beat that reads it meet at one edge
 while the row's bit is still clear.
+
+``test-mmul`` raises an abort in each cycle from L to L+12 of a streamed
+1,024-bit start (cases ``mmul-abort-start-1024-at-0`` to ``-at-12``). It
+reads every data flop listed above in the cycle after the clear, and every
+RAM row, valid bit and RAM output register once the scrub has finished.
 
 Budgets
 -------
@@ -512,6 +559,18 @@ Budgets
      - 2s²/8
      - 12 and 27
      - ceil(s/4) beats per iteration, against 9 and 20.25
+   * - Lone dependent 2,048-bit chain, cycles per product
+     - none
+     - 260
+     - iteration 1 waits for the last B rows
+   * - Two interleaved P-384 chains, cycles per product of each
+     - none
+     - 44
+     - five quotient loops of 7 and D = 9
+   * - D of a start that loses its c pass
+     - none
+     - 15 and 16
+     - 256 and 384 bits, once per pair of chains
 
 The 128-cycle chain figure comes from the RSA-2048 CRT sign budget of
 200,000 cycles. This plan misses it by one cycle per product, for the
@@ -598,9 +657,14 @@ bits each).
 Measured by ``test-mmul``: issue intervals 4.00 (256 bits) and 64.00
 (1,024 bits), idle lane cycles 0, quotient loop 7, 256-bit chain 30 cycles
 per dependent product, and a dependent 1,024-bit product starts 6 cycles
-after its producer's last beat. Two figures miss: two interleaved dependent
-1,024-bit chains advance one product every 129 cycles (target 128), and a
-lone 256-bit product takes 41 cycles from accept to write-back (target 36).
+after its producer's last beat. A lone 2,048-bit chain takes 260 cycles per
+product and two interleaved P-384 chains 44 each. Two interleaved chains
+whose first last-iteration beats 0 are two cycles apart start one product
+at D = 15 (256 bits) or 16 (384 bits). These figures have no target in the
+requirements, and the cases compare them with the figures of this note. Two
+figures miss: two interleaved dependent 1,024-bit chains advance one product
+every 129 cycles (target 128), and a lone 256-bit product takes 41 cycles
+from accept to write-back (target 36).
 
 ``make synth-mmul`` (unbuffered netlist, slow corner, worst slack at 2.5 ns)
 on this tree: quotient path shell -51 ps (stages above), low multiplier
