@@ -393,8 +393,10 @@ product. The rows below are the faults found and what was done about each.
        at L+5 would need m0 a cycle sooner, so the chain figure stays at 129
      - ``msl_mmul_chk`` asserts ``pick_reaches_lanes`` and
        ``lanes_follow_pick`` in every ``test-mmul`` and ``test-mmul-w16``
-       case. The 256-bit chain beside an independent product two cycles
-       behind its producer was not written
+       case. ``test-mmul`` case ``mmul-start-beside-product-256`` runs a
+       256-bit chain beside an independent product at 16 issue delays and
+       fails unless the start meets another candidate at its pick (2 of 16
+       did)
    * - D2
      - The streamed B words of iteration 0 are words 0 to s - 1. The guard
        word b_s of a producer result at or above 2^(64s) is not named as a
