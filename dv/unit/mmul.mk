@@ -6,7 +6,7 @@ MMUL_VFLAGS := --binary --timing --assert -Wno-fatal -j $(JOBS) --output-groups 
                -CFLAGS "-O0" -Irtl/pkg -LDFLAGS -lcrypto --top-module tb_mmul
 
 # Output bound cases, in a file of their own
-MMUL_SOURCES += dv/unit/mmul/tb_mmul_bound.svh
+MMUL_SOURCES += dv/unit/mmul/tb_mmul_bound.svh dv/unit/mmul/tb_mmul_stream.svh
 MMUL_VFLAGS += -Idv/unit/mmul
 
 TESTS += test-mmul test-mmul-w16
