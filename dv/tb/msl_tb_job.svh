@@ -58,6 +58,15 @@ class msl_tb_job;
   endfunction
 endclass
 
+// RESULT CHECK OF A SUBMITTED JOB
+class msl_tb_op_check;
+  msl_tb_job job;
+  byte_queue_t expected;
+  string what;
+  int out_bytes;
+  string sig_prefix;  // Python line of an RSA signature, the result appended
+endclass
+
 // DESCRIPTOR BUILDER
 function automatic msl_pkg::desc_t make_desc(bit [7:0] opcode, bit [7:0] size, bit key_in_slot,
                                              int slot, bit [31:0] tag, bit [63:0] in_addr,

@@ -1,9 +1,10 @@
 // OPCODE AND SIZE TESTS
-// Jobs run one at a time from PF queue 0 unless stated, and every opcode and
-// size pair of the table is expected to run a program.
+// Jobs run from PF queue 0 unless stated, one at a time or in batches, and
+// every opcode and size pair of the table is expected to run a program.
 
 localparam int OPS_QUEUE = 0;
 localparam int OPS_VF_QUEUE = 9;
+localparam int OPS_LOAD_QUEUE = 1;
 localparam int OPS_VF = 3;
 localparam int OPS_TIMEOUT = 6_000_000;
 
@@ -23,13 +24,16 @@ endfunction
 // The long test "curves" runs three tests on one reset, because a second
 // start() would measure READY from the first release of reset.
 bit ops_started;
+bit ops_batching;
+msl_tb_op_check ops_pending[$];
 
 task ops_start();
   if (ops_started) return;
   ops_started = 1;
   if (!$test$plusargs("MAX_CYCLES")) max_cycles = 40_000_000;
   start();
-  host.setup_queue(OPS_QUEUE, 0, 3);
+  host.setup_queue(OPS_QUEUE, 0, 3, 1, 1, 8);
+  host.setup_queue(OPS_LOAD_QUEUE, 0, 3);
   host.setup_queue(OPS_VF_QUEUE, OPS_VF, 3);
 endtask
 
@@ -70,15 +74,21 @@ endfunction
 // that ends in any other status must not write its output buffer.
 task run_op(output msl_tb_job job, input int q, input bit [7:0] opcode, input bit [7:0] size,
             input int slot, input byte_queue_t in_bytes, input bit [7:0] outcome,
-            input byte_queue_t expected, input string what, input bit [63:0] owner = 64'h1);
-  int f = sb.qs[q].func;
+            input byte_queue_t expected, input string what, input bit [63:0] owner = 64'h1,
+            input string sig_prefix = "");
   bit is_load = (opcode == 8'h08);
+  int f;
   bit key_in_slot = (slot >= 0) && !is_load;
   int out_bytes = msl_tb_model::out_len(opcode, size);
-  bit [63:0] in_addr = host.alloc(f, (in_bytes.size() > 0) ? in_bytes.size() : 16);
-  bit [63:0] out_addr = (out_bytes > 0) ? host.alloc(f, out_bytes) : 64'h0;
+  bit [63:0] in_addr;
+  bit [63:0] out_addr;
   bit [7:0] status;
   msl_tb_job jobs[$];
+  msl_tb_op_check check = new();
+  if (is_load && ops_batching) q = OPS_LOAD_QUEUE;
+  f = sb.qs[q].func;
+  in_addr = host.alloc(f, (in_bytes.size() > 0) ? in_bytes.size() : 16);
+  out_addr = (out_bytes > 0) ? host.alloc(f, out_bytes) : 64'h0;
   job = new();
   job.desc = make_desc(
       opcode,
@@ -99,9 +109,25 @@ task run_op(output msl_tb_job job, input int q, input bit [7:0] opcode, input bi
   job.allowed.push_back(status);
   if (is_load && status == 8'h00) model.load_reserved(slot, owner);
   host.submit(q, job);
+  check.job = job;
+  check.expected = expected;
+  check.what = what;
+  check.out_bytes = out_bytes;
+  check.sig_prefix = sig_prefix;
+  if (ops_batching && !is_load) begin
+    ops_pending.push_back(check);
+    return;
+  end
   jobs.push_back(job);
   host.wait_jobs(jobs, OPS_TIMEOUT, what);
   if (is_load && status == 8'h00) model.load_done_size(slot, size, job.done && job.status == 8'h00);
+  check_op(check);
+endtask
+
+function void check_op(msl_tb_op_check check);
+  msl_tb_job job = check.job;
+  bit [7:0] status = job.allowed[0];
+  string what = check.what;
   if (!job.done) return;
   msl_tb_report::info(
       $sformatf(
@@ -109,15 +135,18 @@ task run_op(output msl_tb_job job, input int q, input bit [7:0] opcode, input bi
   if (job.status != 8'h00 && job.first_result_cycle >= 0)
     msl_tb_report::error(
         $sformatf("%s: ended %s but wrote its output buffer", what, status_name(job.status)));
-  if (job.status == 8'h00 && status == 8'h00 && expected.size() > 0) begin
+  if (job.status == 8'h00 && status == 8'h00 && check.expected.size() > 0) begin
     int wrong = 0;
     int first = -1;
-    if (expected.size() != out_bytes)
-      msl_tb_report::error(
-          $sformatf("%s: %0d expected bytes for a %0d-byte result", what, expected.size(), out_bytes
-          ));
-    foreach (expected[i]) begin
-      if (mem.peek(out_addr + 64'(i)) != expected[i]) begin
+    if (check.expected.size() != check.out_bytes)
+      msl_tb_report::error($sformatf(
+                           "%s: %0d expected bytes for a %0d-byte result",
+                           what,
+                           check.expected.size(),
+                           check.out_bytes
+                           ));
+    foreach (check.expected[i]) begin
+      if (mem.peek(job.desc.out_addr + 64'(i)) != check.expected[i]) begin
         wrong++;
         if (first < 0) first = i;
       end
@@ -127,14 +156,46 @@ task run_op(output msl_tb_job job, input int q, input bit [7:0] opcode, input bi
                            "%s: %0d of %0d result bytes differ, first at byte %0d (%02h, expected %02h)",
                            what,
                            wrong,
-                           expected.size(),
+                           check.expected.size(),
                            first,
                            mem.peek(
-                               out_addr + 64'(first)
+                               job.desc.out_addr + 64'(first)
                            ),
-                           expected[first]
+                           check.expected[first]
                            ));
   end
+  if (check.sig_prefix != "" && job.status == 8'h00)
+    extra_sig_lines.push_back({
+                              check.sig_prefix,
+                              $sformatf(
+                                  " %0h",
+                                  get_be(
+                                      out_field(job, 0, check.out_bytes), 0, check.out_bytes
+                                  )
+                              )
+                              });
+endfunction
+
+// BATCHES
+// From ops_batch() to ops_wait() each job is submitted without waiting, and
+// its checks run once the batch is done, so independent jobs run side by
+// side on the engines. A KEY_LOAD goes to a queue of its own and waits for
+// its completion, because later jobs of the batch may name its slot and the
+// completions of one queue are written in ring order.
+
+function void ops_batch();
+  ops_batching = 1;
+endfunction
+
+task ops_wait();
+  foreach (ops_pending[i]) begin
+    msl_tb_job jobs[$];
+    jobs.push_back(ops_pending[i].job);
+    host.wait_jobs(jobs, OPS_TIMEOUT, ops_pending[i].what);
+  end
+  foreach (ops_pending[i]) check_op(ops_pending[i]);
+  ops_pending.delete();
+  ops_batching = 0;
 endtask
 
 function byte_queue_t out_field(msl_tb_job job, int offset, int length);
@@ -198,19 +259,18 @@ task rsa_sign_job(msl_tb_rsa_key key, int q, int slot, num_t m, bit [7:0] outcom
   byte_queue_t expected;
   int length = key.field_bytes();
   num_t s;
+  string sig_prefix = "";
   put_be(in_bytes, m, length);
+  if (python) sig_prefix = $sformatf("RSA %0h %0h %064h", key.n, key.e, digest);
   if (outcome == 8'h00) begin
     s = key.sign(m);
     if (ref_mod_exp(s, num_t'(key.e), key.n) != m)
       msl_tb_report::error($sformatf("%s: reference signature does not verify", what));
     put_be(expected, s, length);
   end
-  run_op(job, q, 8'h06, key.size, slot, in_bytes, outcome, expected, what);
-  if (python && job.done && job.status == 8'h00)
-    extra_sig_lines.push_back(
-        $sformatf(
-        "RSA %0h %0h %064h %0h", key.n, key.e, digest, get_be(out_field(job, 0, length), 0, length)
-        ));
+  // A conditional string argument of a task is freed twice by the simulator,
+  // so the prefix is built in a variable first.
+  run_op(job, q, 8'h06, key.size, slot, in_bytes, outcome, expected, what, 64'h1, sig_prefix);
 endtask
 
 task rsa_public_job(bit [7:0] size, num_t modulus, bit [31:0] e, num_t m, string what);
@@ -241,6 +301,7 @@ endfunction
 task t_rsa_public();
   msl_tb_rsa_key keys[$];
   ops_start();
+  ops_batch();
   keys.push_back(rsa_key("rsa2048"));
   keys.push_back(rsa_key("rsa2047"));
   keys.push_back(rsa_key("rsa3071"));
@@ -264,6 +325,7 @@ task t_rsa_public();
     rsa_public_job(8'd4, n, 32'd0, random_below(n), "public e = 0");
     rsa_public_job(8'd4, n, 32'hFFFF_FFFF, random_below(n), "public e all-ones");
   end
+  ops_wait();
   drain();
 endtask
 
@@ -273,6 +335,7 @@ task t_rsa_sign();
   bit [255:0] digest;
   num_t m;
   ops_start();
+  ops_batch();
   key = rsa_key("rsa2048");
   key_load_at(2, 8'd4, key.load_bytes(), 8'h00, "KEY_LOAD RSA-2048", 64'h1 | (64'h1 << OPS_VF));
   for (int i = 0; i < 2; i++) begin
@@ -284,6 +347,7 @@ task t_rsa_sign();
   rsa_sign_job(key, OPS_QUEUE, 2, key.n - 1, 8'h00, "RSA-2048 sign m = N - 1");
   rsa_sign_job(key, OPS_QUEUE, 2, key.n, 8'h07, "RSA-2048 sign m = N");
   rsa_sign_job(key, OPS_QUEUE, 2, num_t'({2048{1'b1}}), 8'h07, "RSA-2048 sign m all-ones");
+  ops_wait();
   write_extra_signatures("rsa_sign");
   drain();
 endtask
@@ -293,6 +357,7 @@ task t_rsa_pq();
   msl_tb_rsa_key key;
   bit [255:0] digest;
   ops_start();
+  ops_batch();
   key = rsa_key("rsa2047");
   if (!(key.p < key.q) || num_bits(key.n) != 2047)
     msl_tb_report::error("key rsa2047 is not a 2,047-bit modulus with p < q");
@@ -301,6 +366,7 @@ task t_rsa_pq();
   rsa_sign_job(key, OPS_QUEUE, 7, key.n - 1, 8'h00, "2,047-bit sign m = N - 1");
   rsa_sign_job(key, OPS_QUEUE, 7, key.n, 8'h07, "2,047-bit sign m = N");
   rsa_sign_job(key, OPS_QUEUE, 7, num_t'(1) << 2047, 8'h07, "2,047-bit sign m = 2^2047");
+  ops_wait();
   write_extra_signatures("rsa_pq");
   drain();
 endtask
@@ -329,6 +395,7 @@ task t_rsa_fault();
   msl_tb_rsa_key key;
   msl_tb_rsa_key bad;
   ops_start();
+  ops_batch();
   key   = rsa_key("rsa2048");
 
   // inconsistent keys are refused and leave the slot empty
@@ -348,6 +415,7 @@ task t_rsa_fault();
   // the same key intact in another slot still signs
   key_load_at(5, 8'd4, key.load_bytes(), 8'h00, "KEY_LOAD intact key");
   rsa_sign_job(key, OPS_QUEUE, 5, random_below(key.n), 8'h00, "sign with the intact key");
+  ops_wait();
   drain();
 endtask
 
@@ -359,6 +427,7 @@ task t_key_access();
   byte_queue_t none;
   num_t d = random_below(ec_order(CURVE_P256));
   ops_start();
+  ops_batch();
   key = rsa_key("rsa2048");
   key_load_at(1, 8'd4, key.load_bytes(), 8'h00, "KEY_LOAD RSA-2048");
   load_ec_key(CURVE_P256, 2, d, 8'h00);
@@ -407,6 +476,7 @@ task t_key_access();
     in_bytes.delete();
     run_op(job, OPS_QUEUE, 8'h03, 8'd0, 2, in_bytes, 8'h00, expected, "P-256 keygen on its slot");
   end
+  ops_wait();
   drain();
 endtask
 
@@ -435,6 +505,7 @@ endfunction
 
 task t_ec_verify();
   ops_start();
+  ops_batch();
   for (int curve = 0; curve < 3; curve++) begin
     num_t n = ec_order(curve);
     num_t p = ec_prime(curve);
@@ -520,6 +591,7 @@ task t_ec_verify();
     verify_job(CURVE_P521, e, r, s, qx + p, qy, 8'h07, "(Qx + p, Qy)");
     verify_job(CURVE_P521, e, r, s, qx, qy + p, 8'h07, "(Qx, Qy + p)");
   end
+  ops_wait();
   drain();
 endtask
 
@@ -548,7 +620,9 @@ endtask
 
 task t_ecdh();
   ops_start();
-  for (int curve = 0; curve < 3; curve++) begin
+  ops_batch();
+  // P-521 first, because its refused points run the whole program
+  for (int curve = 2; curve >= 0; curve--) begin
     num_t n = ec_order(curve);
     num_t p = ec_prime(curve);
     num_t d = random_below(n);
@@ -569,6 +643,7 @@ task t_ecdh();
       ecdh_job(curve, -1, d, px, py + p, 8'h07, "(x, y + p)");
     end
   end
+  ops_wait();
   drain();
 endtask
 
@@ -594,6 +669,7 @@ endtask
 
 task t_keygen();
   ops_start();
+  ops_batch();
   for (int curve = 0; curve < 3; curve++) begin
     num_t n = ec_order(curve);
     num_t slot_d = random_below(n);
@@ -610,6 +686,7 @@ task t_keygen();
     load_ec_key(curve, 20 + curve, n, 8'h07);
     expect_slot(20 + curve, 16'h0000, "after refused EC loads");
   end
+  ops_wait();
   drain();
 endtask
 
@@ -745,6 +822,7 @@ task t_x25519();
   byte_queue_t zero;
   byte_queue_t out;
   ops_start();
+  ops_batch();
   sb.add_secret(get_be(k, 0, 32));
   sb.add_secret(get_be(slot_k, 0, 32));
 
@@ -767,5 +845,6 @@ task t_x25519();
       x25519_job(-1, k, x25519_u(low[i]), $sformatf("low-order u = %0h", low[i]));
     end
   end
+  ops_wait();
   drain();
 endtask
