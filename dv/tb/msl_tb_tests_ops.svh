@@ -621,8 +621,7 @@ endtask
 task t_ecdh();
   ops_start();
   ops_batch();
-  // P-521 first, because its refused points run the whole program
-  for (int curve = 2; curve >= 0; curve--) begin
+  for (int curve = 0; curve < 3; curve++) begin
     num_t n = ec_order(curve);
     num_t p = ec_prime(curve);
     num_t d = random_below(n);
