@@ -1,10 +1,10 @@
 TOP_TB_DIR := $(BUILD)/top
 TOP_TB_SEED ?= 1
 # Longest first, so the parallel runs end together.
-TOP_TB_TESTS ?= x25519 ecdh ctime sign ec_verify random keyslot rsa_sign ct_rsa_sign \
-                long_beside rsa_fault rsa_pq flr_all_vfs key_access cross_page keygen \
-                rsa_public fault_ec flr_meet reset_alone decode backpressure rings flr reset regs \
-                flr_stagger cpl_error disable_rebind first_access desc_error undefined_pairs
+TOP_TB_TESTS ?= ecdh ctime ct_rsa_sign x25519 long_beside rsa_fault ec_verify rsa_pq \
+                cross_page sign rsa_sign key_access random keyslot rsa_public flr_all_vfs \
+                fault_ec keygen reset_alone flr_meet undefined_pairs flr_stagger decode rings \
+                backpressure flr reset cpl_error regs disable_rebind first_access desc_error
 
 # The constant-time runs in CI take the short edge sets and two random keys, for
 # P-256 sign and RSA-2048 sign only. The other secret operations are timed at
