@@ -38,9 +38,11 @@ if [ "${TOP_TB_BUILD:-1}" = 1 ]; then
   # The build leaves the jobserver of a calling make, which hands it one job at a
   # time while other goals run, and compiles with its own JOBS. Modules are not
   # inlined, so the four engines share one copy of the engine code, two thirds
-  # of the C++ of the inlined build.
+  # of the C++ of the inlined build. Per-cycle code is compiled at -O1, which
+  # took about three quarters of the compile time of -O2 and simulated no
+  # slower when both builds ran the same tests side by side.
   if ! env -u MAKEFLAGS -u MFLAGS "$verilator" --binary --timing --assert -O2 --inline-mult 1 -Wno-fatal -j "$jobs" --x-assign unique --x-initial unique \
-      -MAKEFLAGS "OPT_FAST=${TOP_TB_OPT_FAST:--O2} OPT_SLOW=-O0 OPT_GLOBAL=-O1" -LDFLAGS -lcrypto -Irtl/pkg -Idv/common -Idv/tb --top-module msl_tb_top "${params[@]}" \
+      -MAKEFLAGS "OPT_FAST=${TOP_TB_OPT_FAST:--O1} OPT_SLOW=-O0 OPT_GLOBAL=-O1" -LDFLAGS -lcrypto -Irtl/pkg -Idv/common -Idv/tb --top-module msl_tb_top "${params[@]}" \
       --Mdir "$out/obj" -o msl_tb_top \
       -f rtl/msl_pke.f -f rtl/msl_pke_chk.f dv/common/msl_ossl_pkg.sv dv/common/msl_ossl_dpi.c dv/common/msl_ossl_point.c \
       dv/tb/msl_tb_if.sv dv/tb/msl_tb_pkg.sv dv/tb/msl_tb_top.sv >"$out/build.log" 2>&1; then

@@ -29,9 +29,9 @@ test-top: top-bench
 	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) JOBS=$(JOBS) TOP_TB_BUILD=0 TOP_TB_PLUSARGS="$(TOP_TB_PLUSARGS)" \
 	  scripts/run_test.sh $@ dv/tb/run_top.sh $(TOP_TB_DIR) $(TOP_TB_SEED) $(TOP_TB_TESTS)
 
-# One-engine build of the same testbench, the reference of the scaling ratio. It
-# runs the scaling test alone, so per-cycle code is compiled at -O1. It starts
-# after the four-engine build, which holds up every other top-level test.
+# One-engine build of the same testbench, the reference of the scaling ratio.
+# It starts after the four-engine build, which holds up every other top-level
+# test.
 TOP_ONE_DIR := $(BUILD)/top_one_engine
 
 .PHONY: top-one-bench test-top-scaling
