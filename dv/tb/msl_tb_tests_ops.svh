@@ -636,7 +636,9 @@ task t_ecdh();
     end
     ecdh_job(curve, -1, 0, px, py, 8'h07, "inline d = 0");
     ecdh_job(curve, -1, n, px, py, 8'h07, "inline d = n");
-    ecdh_job(curve, -1, d, px, py + 1, 8'h07, "P off the curve");
+    // The on-curve check runs the whole program, 530,000 cycles at P-521, so
+    // CI takes it at P-256 only and the long run at every curve
+    if (full_run(curve)) ecdh_job(curve, -1, d, px, py + 1, 8'h07, "P off the curve");
     if (curve == CURVE_P521) begin
       ecdh_job(curve, -1, d, px + p, py, 8'h07, "(x + p, y)");
       ecdh_job(curve, -1, d, px, py + p, 8'h07, "(x, y + p)");
