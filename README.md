@@ -55,8 +55,9 @@ and the design review table in `doc/design_review.rst`.
 
 The test command is `make ci`. It runs `lint` (Verilator -Wall and slang on
 both builds, waivers with their reasons in `rtl/lint/verilator.vlt`, and a
-Verible format check), `elab` (Yosys read_slang on both builds: no latch,
-combinational loop, undriven or multiply driven net), the constant-time proof
+Verible format check), `elab` (one Yosys read_slang of both builds, and every
+distinct module netlist checked once for latches, combinational loops,
+undriven nets and variables, and multiply driven nets), the constant-time proof
 `formal-ct`, every test target on fixed seeds and the 30 mutant rows as one
 scheduled make run, and ends with a line `N passed, N failed`. Single targets
 are `make lint`, `make elab`, `make test`, `make mutants` and the test targets
@@ -75,7 +76,18 @@ the long tests at reduced counts:
   all, with no long jobs beside them, and measures completions 3 to 11 on the
   four-engine and the one-engine build.
 - The engine benches take one random key per program and size, and P-256 and
-  P-384 only for the NIST curves.
+  P-384 only for the NIST curves. The P-256 sign bench takes 4 random keys
+  beside every edge value and abort. At P-384 CI runs one case of each kind
+  (random verify, sign and key generation jobs, the off-curve and fault
+  cases, the zero s and key load), at 3,072 bits the key load, two public
+  and two sign jobs and the refused keys, and the X25519 bench one case of
+  each kind. The other P-384 and 3,072-bit edge values and four X25519 cases
+  run in `make regress`. Every edge class of the EC and RSA benches runs at
+  P-256 or 2,048 bits in CI.
+- The RSA programs on Python integers run the edge keys at 2,048 bits in CI
+  and at every size in `test-ucode-model-rsa-full`.
+- The top-level ECDH test takes the off-curve refusal, which runs the whole
+  program, at P-256 only; the long run (`curves`) takes it at every curve.
 
 Each requirement's target is measured in CI by the following targets:
 
@@ -95,30 +107,46 @@ the targets below with `make -k` and ends with the same summary line.
 |---|---|
 | `test-top-long` | constant-time sweeps over 64 random keys and every edge value, including P-384, P-521, RSA-3072 and RSA-4096, FLR and tamper at every stage of a job, scaling with two signs per queue and beside RSA-4096 jobs, sign, verify, ECDH and key generation at P-384 and P-521, RSA signs with short moduli |
 | `test-engine-ec-sweep` | 64 random keys per program at P-256, P-384 and P-521 |
+| `test-engine-ec-p384` | every edge value and one random key per program at P-384 |
 | `test-engine-ec-p521` | the edge values and one random key per program at P-521 |
+| `test-engine-sign-sweep` | P-256 sign over 64 random keys beside the edge values |
 | `test-engine-x25519-sweep` | every directed case and 64 random keys |
+| `test-engine-rsa-edges` | the edge values at 3,072 bits as well as 2,048 |
 | `test-engine-rsa-long` | 64 random keys at 2,048, 3,072 and 4,096 bits |
 | `test-engine-rsa-4096` | one RSA-4096 CRT sign |
+| `test-ucode-model-rsa-full` | the RSA programs on Python integers with the edge keys at every size |
 
 The `msl_pke` testbench is built once, in `build/top`, for `test-top`,
 `test-top-scaling`, `test-pke-smoke` and `test-top-long`. It is built
 without module inlining (`--inline-mult 1`), so the four engines share one
-copy of the engine code (75 MB of C++ against 112 MB inlined). The scaling ratio also needs a one-engine build
-(`build/top_one_engine`), which runs one test and is compiled at -O1. The
+copy of the engine code (75 MB of C++ against 112 MB inlined), and its
+per-cycle code is compiled at -O1, which took 468 CPU-seconds against about
+1,600 at -O2 and simulates within a few percent of the -O2 build. The
+opcode tests at the top level submit their independent jobs together on
+several queues, so the four engines run them side by side. The scaling
+ratio also needs a one-engine build (`build/top_one_engine`), which runs one
+test and is compiled at -O1. The
 sign, NIST-curve, X25519 and RSA benches at the engine ports are one
 Verilator build (`msl_engine_tb`), and `+bench=` picks the one that runs.
 
-In `make ci` every test that waits on a shared build (the `msl_pke`
-testbench, the dispatcher bench and the engine bench) and every mutant row
-runs in a sub-make of its own group, because make would otherwise start such
-a goal only after it had started every other goal. A mutant row's bench is
-stopped at the first verdict that fails on the mutated copy and not on the
-tree.
+In `make ci` the goals that share a build, and every mutant row with the
+test of its bench, run in a sub-make of their own group, because make would
+otherwise start such a goal only after it had started every other goal. The
+groups follow the prerequisites in make's database, and `scripts/ci.sh
+--list` prints them with the make command without running anything. The
+number of checks at once is capped at one per 4 GB of memory. A mutant
+row's bench is stopped at the first verdict that fails on the mutated copy
+and not on the tree, and the row's verdict line gives its CPU seconds, the
+stopped bench included, and how many of its compiles came from the cache.
+Known survivors start first within their group.
 
 Every check writes its wall, user and system seconds beside its log in
-`build/logs`, and so do the shared builds (`top-bench`, `top-one-bench`,
-`engine-bench`, `dispatch-bench`, `dispatch-one-bench`). Each top-level test
-has its own time file in `build/top/logs`.
+`build/logs`, with the peak memory of its largest process in a `.rss` file,
+and so do the shared builds (`top-bench`, `top-one-bench`, `engine-bench`,
+`dispatch-bench`, `dispatch-one-bench`). Each top-level test has its own
+time file in `build/top/logs`. The elaboration of both builds is one run
+shared by `elab-dpu` and `elab-rot` under a lock, reused when a stamp of the
+sources, the scripts and the Yosys version matches.
 
 Other targets outside `make ci`: `formal-ct-ci`, `formal-ct-leak`,
 `formal-ct-sim`, `formal-long`, `formal-qm-deep`, `formal-qm-prove`,
@@ -211,13 +239,13 @@ on this tree.
 | `test-top-long` (`make regress`) | the same testbench: four-engine scaling against a one-engine build, FLR and tamper at every stage of a job, sign, verify, ECDH and key generation at P-384 and P-521, RSA-3072 and RSA-4096, and the constant-time sweeps over 64 random keys and every edge value |
 | `test-pke-smoke` | the testbench's smoke test (one job of each kind, READY after reset) on the `test-top` build |
 | `test-rot` | `msl_pke_rot` with a model: fuse loading with read errors and bad keys, sign with inline and fuse keys, window and doorbell writes during a job, irq, tamper in mid-job and mid-load, first access after reset |
-| `test-engine-sign` | one engine through its staging port, P-256 sign against OpenSSL over 64 random keys and the edge values |
+| `test-engine-sign`, `test-engine-sign-sweep` (`make regress`) | one engine through its staging port, P-256 sign against OpenSSL over 4 random keys (64 in the sweep), the edge values and aborts |
 | `test-ct-pair` | two engines signing P-256 side by side on different keys and entropy, every control and handshake signal compared each cycle by a concurrent assertion |
 | `test-engine-ec`, `test-engine-ec-p521` and `test-engine-ec-sweep` (`make regress`) | ECDSA verify, key generation, ECDH, KEY_LOAD and the P-384 and P-521 signs at the engine ports against OpenSSL: edge scalars, verify corner cases (the point at infinity, Q = -G, the crafted (r + n) signature), one or 64 random keys per program, and the on-curve fault check (a bit of the point flipped in the operand RAM ends FAULT at the program's fixed length) for P-256 sign, ECDH and key generation and P-384 key generation. The X25519 and RSA benches fault the ladder relation and the verify-after-sign the same way |
 | `test-engine-x25519`, `test-engine-x25519-sweep` (`make regress`) | X25519 at the engine ports against OpenSSL: RFC 7748 vectors, u of p and above, low-order and twist points with blinding words of zero and all-ones, clamp edges, and 64 random keys |
 | `test-engine-rsa`, `test-engine-rsa-4096` and `test-engine-rsa-long` (`make regress`) | RSA key load, public and CRT sign at the engine ports against OpenSSL `BN_mod_exp`: one key per size and the edge values with refused keys at every size, one RSA-4096 sign, and 64 keys per size |
 | `test-seq`, `test-ucode-model`, `test-ucode-model-nist`, `test-ucode-model-rsa`, `test-ucode-model-x25519` | sequencer hazards, aborts and the fault check on the real units; every program's microcode on Python integers |
-| `test-mmul`, `test-mmul-w16` | the multiplier against OpenSSL BN at 256 to 4,096 bits, and at 16-bit words with two lanes: chains, two interleaved 1,024-bit chains, bypass, aborts in every slot state, storage cleared after done and abort, and the bound cases (moduli with the top word all ones or only the top bit set, every pair of 0, 1 and 2N - 1, dependent squarings from 2N - 1), each result below 2N |
+| `test-mmul`, `test-mmul-w16` | the multiplier against OpenSSL BN at 256 to 4,096 bits, and at 16-bit words with two lanes: chains, two interleaved 1,024-bit chains, bypass, aborts in every slot state, storage cleared after done and abort, and the bound cases (moduli with the top word all ones or only the top bit set, every pair of 0, 1 and 2N - 1, dependent squarings from 2N - 1, with at least one streamed start taking a guard word of one), each result below 2N, an abort in each cycle from L to L+12 of a dependent start with every data register read after the clear, a dependent start beside an independent product, and the chain figures of the multiplier note |
 | `test-mmul-bound` | the multiplier with four small slots of four words and no large slot at 16-bit words, the configuration whose row-range wrap broke results below 2N |
 | `test-addsub`, `test-addsub-w16`, `test-scalar`, `test-scalar-w16`, `test-opram` | the datapath units against Python integers, and no residue of a job in the add/subtract and scalar units after the clear at its end and after an abort placed where an FLR or a tamper meets it |
 | `test-regs`, `test-qm`, `test-dma`, `test-entropy`, `test-dispatch`, `test-dispatch-one-engine`, `test-keystore` | the host units with models of their neighbours |
@@ -242,16 +270,16 @@ as known failures.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| P-256 ECDSA sign, dispatch to done, one engine | at most 60,000 cycles, zero spread | 50,000 cycles, spread 0 over 77 jobs (64 random keys and the edge values) | `test-engine-sign` |
-| P-256 signatures checked by Python `cryptography` | every signature | 76 of 76 | `test-engine-sign` |
+| P-256 ECDSA sign, dispatch to done, one engine | at most 60,000 cycles, zero spread | 50,000 cycles, spread 0 over 20 jobs (4 random keys, the edge values and the aborts); 77 jobs with 64 random keys in the same bench's run on the previous tree | `test-engine-sign` |
+| P-256 signatures checked by Python `cryptography` | every signature | 16 of 16 | `test-engine-sign` |
 | P-256 sign program, end of work before padding | none | 41,915 cycles | `test-seq` |
 | P-256 ECDSA verify, start to done, one engine | at most 120,000 cycles | 78,000 cycles, spread 0 over 16 jobs (end of work 71,982) | `test-engine-ec` |
-| P-256 key generation and ECDH, start to done | zero spread | 44,000 and 86,000 cycles, spread 0 over 9 and 13 jobs | `test-engine-ec` |
-| P-384 sign, verify, key generation and ECDH, start to done | zero spread | 260,000, 200,000, 190,000 and 190,000 cycles, spread 0 | `test-engine-ec` |
+| P-256 key generation and ECDH, start to done | zero spread | 44,000 and 86,000 cycles, spread 0 over 11 and 15 jobs | `test-engine-ec` |
+| P-384 sign, verify, key generation and ECDH, start to done | zero spread | 260,000, 200,000, 190,000 and 190,000 cycles, spread 0 over 2, 3, 3 and 2 jobs | `test-engine-ec` |
 | P-521 sign, verify, key generation and ECDH, start to done | zero spread | 600,000, 900,000, 530,000 and 530,000 cycles, spread 0 | `test-engine-ec` |
 | P-256 verify, key generation and ECDH over 64 random keys | zero spread | spread 0 over 142, 72 and 76 jobs | `test-engine-ec-sweep ENGINE_EC_SWEEP_SIZES=p256` |
 | P-384 sign, verify, key generation and ECDH over 64 random keys and the edge values | zero spread | 260,000, 200,000, 190,000 and 190,000 cycles, spread 0 over 73, 142, 72 and 76 jobs, on the tree before the multiplier's RAM rows | `test-engine-ec-sweep ENGINE_EC_SWEEP_SIZES=p384` |
-| X25519, start to done, one engine | zero spread | 115,000 cycles, spread 0 over 17 jobs (end of work 110,274) | `test-engine-x25519` |
+| X25519, start to done, one engine | zero spread | 115,000 cycles, spread 0 over 14 jobs (end of work 110,274) | `test-engine-x25519` |
 | X25519 over 64 random keys and the edge values | zero spread | 115,000 cycles, spread 0 over 103 jobs | `test-engine-x25519-sweep` |
 | P-256 sign at the ports, first operand read to first result write | at most 60,000 cycles, zero spread | 50,036 cycles, spread 0 over the 8 edge keys and 2 random keys | `test-top` (ctime) |
 | AXI request sequence of a P-256 sign over keys | identical | identical | `test-top` (ctime) |
@@ -265,7 +293,7 @@ as known failures.
 | `flr_done` after `flr_req`, all 63 VFs reset in one cycle with jobs in staging, run, unload, completion write and descriptor read, memory slow behind every unit, PF jobs completing | within 2,000 cycles | 712 cycles, longest set 711 | `test-top` (flr_all_vfs) |
 | `flr_done` after `flr_req`, FLRs staggered by 1, 10 and 100 cycles, a repeated FLR, FLR beside a falling enable, a PF FLR behind a VF set, FLR and tamper in one cycle | within 2,000 cycles | 550 worst when staggered, 1,014 for the PF FLR behind a VF set (longest set 831) | `test-top` (flr_stagger, flr_meet) |
 | `flr_done` after `flr_req`, each kind of reset alone in mid-traffic, then a register access or a doorbell in the first cycle after it | within 2,000 cycles | FLR 716 to 718, PF FLR 712 to 713 | `test-top` (reset_alone) |
-| `flr_done` after `flr_req`, worst over the job stages, on the tree before reset sets | within 2,000 cycles | 857 cycles (the second of two functions reset at once); on this tree the test stops on a checker assertion (known issues) | `test-top-long` (flr_stages) |
+| `flr_done` after `flr_req`, FLR and tamper at every stage of a job | within 2,000 cycles | 801 cycles worst (two functions at once, slow memory behind every unit); `tamper_stages` passes. Run on the queue-manager and key-store checker fixes of this tree before they were merged with the CI changes | `test-top-long` (flr_stages, tamper_stages) |
 | Dispatcher acknowledgement of a reset set: functions 3 and 5 with jobs running and staged on two engines and queued; a PF FLR with every engine running, the other contexts staged or staging, one unload and two queued jobs, voided reads and write data held 600 cycles by the memory | at most 1,000 cycles | 134; 741 | `test-dispatch` |
 | Dispatcher acknowledgement of one function, worst over running, staged and queued jobs; unloading with write data held 1,000 cycles | at most 1,000 cycles | 389; 1,142 | `test-dispatch` |
 | RSA-2048 CRT sign, start to done, one engine | at most 200,000 cycles, zero spread | 196,500 cycles (end of work 195,905), spread 0 over 10 jobs | `test-engine-rsa` |
@@ -282,6 +310,8 @@ as known failures.
 | Lone 256-bit product, accept to write-back | at most 36 cycles | 41 | `test-mmul` |
 | Dependent 1,024-bit product, start after producer's last iteration | at most 6 cycles | 6 | `test-mmul` |
 | Two interleaved dependent 1,024-bit chains, cycles per product of each | at most 128 | 129 | `test-mmul` |
+| Lone 2,048-bit chain, cycles per product | none (the multiplier note states 260) | 260 | `test-mmul` |
+| Two interleaved P-384 and two 256-bit chains, cycles per product; start distance after a start that lost the preparation multiplier | none (the note states 44 and 30; D of 16 and 15) | 44 and 30; D 16 and 15, once per pair of chains | `test-mmul` |
 | Idle lane cycles between back-to-back 1,024-bit products | at most 1 | 0 | `test-mmul` |
 | Add/subtract, producer issue to the dependent's first read, 256 and 512 bits | at most 6 cycles | 4, 6 | `test-addsub` |
 | Context zeroization | 128 cycles | 128 write cycles, done 129 cycles after the request | `test-opram` |
@@ -312,8 +342,11 @@ unit. A first run of `msl_opram` stopped in clock-tree synthesis on hold
 repair (1,312 endpoints, worst -246 ps at BC), because the minimum input
 delay of 2 % of the period was below the clock tree's insertion delay that
 the flops behind a unit's inputs also see. The minimum input delay is now 12 %
-(300 ps). With it the rerun passed clock-tree synthesis and global routing,
-and its detailed routing had not finished at landing. `msl_seq` in its flat shell
+(300 ps). With it the rerun passed clock-tree synthesis and global routing.
+Its detailed routing was resumed from the global route on this tree and was
+stopped by the out-of-memory killer at 30 % of the first pass (11.0 GB peak,
+2,476 violations open), while the unit benches of other work shared the
+machine, so no unit has been routed yet. `msl_seq` in its flat shell
 (`syn/engine/msl_seq_syn.sv`) synthesizes to 66,817 cells in the flow, most
 of them the microcode ROM mapped to logic, which is above the size the flow
 places on this machine, so it is not in the default list.
@@ -375,14 +408,15 @@ Each line is a failing test, a missed target or a feature not built yet.
   A lone 256-bit product takes 41 cycles from accept to write-back against 36
   (`mmul-figure-latency-256-alone`), after two attempts.
 - The review of the dependent start (rows D1 to D6 of
-  `doc/design_review.rst`) found faults in the plan that are not fixed on
-  this tree: the pick-to-lane latency of a streamed beat is stated two ways
-  (D1), the guard word of a streamed B operand has no named source (D2), the
-  clear on abort does not name two registers of a streamed start (D3), a
-  lone 2,048-bit chain takes 260 cycles a product rather than 257 (D4), and
-  a start that loses the preparation multiplier falls back to the slow path
-  more often than the plan says (D5). Directed tests for D1, D3, D4 and D5
-  are not written.
+  `doc/design_review.rst`) is closed on this tree except for two figures
+  that the multiplier note states rather than fixes. A lone 2,048-bit chain
+  takes 260 cycles a product rather than 257 (D4,
+  `mmul-figure-chain-2048`). A start that loses the preparation multiplier
+  to another start's m0 pass starts at D = 15 at 256 bits and 16 at 384
+  bits, once per pair of chains (D5, `mmul-figure-start-distance-256-pair`
+  and `-384-pair`). The new assertions of the multiplier checker (one pick
+  to lane latency, the streamed guard word) have not been shown to fire on a
+  planted fault.
 - In `make synth-mmul` the multiplier's quotient path closes its third stage
   (+311 ps into the lane register), but the 16 by 16 digit products of its
   second stage and of the a·c multiplier miss by 6 and 51 ps. The drain and
@@ -480,37 +514,33 @@ Each line is a failing test, a missed target or a feature not built yet.
 - Function resets are served in sets (`test-top` cases `flr_all_vfs`,
   `flr_stagger`, `flr_meet` and `reset_alone`). The worst `flr_done` measured
   is 1,014 cycles, for a PF FLR that waited behind a set of VFs, and 712 for
-  all 63 VFs reset in one cycle. The bound of 2,000 cycles assumes the
-  memory answers within 500 cycles, as the specification now states.
-- The review of reset sets (rows F1 to F8 of `doc/design_review.rst`) left
-  four faults of the specification open: the memory bound is stated per
-  beat and does not cap a set (F2), an FLR just after a completion's AW
-  handshake has three outcomes in the text (F4), the waiting rules do not
-  cover a falling enable (F6), and the timing of a cancelled KEY_LOAD's
-  abort and clear is not stated (F8).
-- `flr_stages` (`test-top-long`) stops on the key store checker's
-  `slot_of_set_cleared` assertion when a PF FLR is raised one cycle after
-  reset, while the sweep that follows reset still runs. The checker counts
-  only rows swept after the request, so the likely fault is the checker's,
-  but this has not been confirmed. The dispatcher checker's
-  `context_of_set_freed` had the same kind of fault (a context in its scrub
-  after reset was taken for a PF job) and now applies only to contexts that
-  have been free since reset; `test-dispatch` passes with it.
-- `test-qm` with seed 38 loses the first job of function 2 in
-  `qm_flr_cpl_in_flight`, so its queue never drains. The same seed fails
-  the same way on the tree before reset sets. CI runs seed 1, which passes.
-  The cause is not known.
-- A completion of a function whose reset has just been requested can still
-  be written when the queue manager picked it in the cycle or two before
-  the request reached it. The specification says such a function writes no
-  completion.
+  all 63 VFs reset in one cycle. The bound of 2,000 cycles assumes that the
+  memory finishes every burst within 300 cycles of its AR or AW request, as
+  the specification now states, which gives a set of at most about 935
+  cycles. That derivation has not been measured at its worst case: it takes
+  the unloader to offer one word a cycle (read from the RTL) and allows 150
+  cycles for the dispatcher's acknowledgement (138 to 142 measured).
+- The review rows F2, F4, F6 and F8 of reset sets are fixed in the
+  specification, and each row lists what is not tested: a rising enable
+  while a disable waits, the late completion after a disable set, tamper
+  during a disable set, and a KEY_LOAD's timing against `flr_done` and a
+  reservation made during the set.
+- A completion of a disabled function can still sit at the DMA after its
+  disable set. If an FLR of the same function then waits behind another
+  set, that completion is not held. The RTL and the queue-manager checker
+  share this gap.
+- The queue manager's completion request (`cpl_wr.req_valid`) now depends
+  combinationally on `func_enable` through a 64-to-1 select, so that a
+  completion is held while its function's reset waits. This path has not
+  been synthesized.
 - The dispatcher acks a reset set 138 to 142 cycles after the memory
   releases the last voided read beat or takes the held write data of a
   stopped unload, because the DMA sends the rest of an accepted write as
   zero beats. The 1,000-cycle bound of a set therefore holds only while the
   memory holds such beats for at most about 850 cycles (988 cycles measured
   with 850 by the `test-dispatch` binary with `+case=flr_set_worst
-  +slow_memory=850`). The specification gives no bound on memory. With
+  +slow_memory=850`). The specification now bounds each burst at 300
+  cycles from its request, which keeps such beats well inside that. With
   write data held 1,000 cycles the ack took 1,142 cycles (`test-dispatch`,
   case `unload_stop`, whose check asks for less than 2,000).
 - Mixed RSA-4096 and P-256 traffic across queues is measured with
@@ -572,9 +602,10 @@ Each line is a failing test, a missed target or a feature not built yet.
   four-engine build that simulates about 2,600 cycles per CPU-second.
 - The testbench's READY figure counts from the previous reset release, so it
   overstates the time by about 9 cycles.
-- `make elab` reads each top with the engine's plain-port leaf modules as
-  black boxes and one engine whole. Combinational loops across module
-  boundaries are found by Verilator in `make lint`, not by Yosys.
+- `make elab` checks each module netlist on its own, so combinational loops
+  across module boundaries are found by Verilator in `make lint`, not by
+  Yosys. Without an `opt_clean` before the check, an undriven wire used
+  only by dead logic is reported too, which is stricter than before.
 - `flr_all_vfs` (`test-top`) resets all 63 VFs in one cycle, but only nine
   of them have a job past the SQ at that moment: signs staged or running
   (VFs 1 and 2), RSA_PUBLIC results unloading with slow write responses (5
