@@ -168,8 +168,8 @@ runs P-256 sign, verify, key generation and ECDH, X25519, RSA_PUBLIC, RSA
 KEY_LOAD and CRT sign at 2,048 bits (with the 2,047-bit modulus where p < q,
 refused keys and the verify-after-sign fault) and the range-check refusals
 at every curve against the reference model and OpenSSL; P-384, P-521,
-RSA-3072 and RSA-4096 jobs run there in `test-top-long`, which was not run
-on this tree.
+RSA-3072 and RSA-4096 jobs run there in `test-top-long`. Of that target
+only `flr_stages` and `tamper_stages` were run on this tree.
 
 - Registers: 64 pages of 4 KiB, queue blocks live in the bound function's
   page, PF-only binding, weights, caps and key-slot commands, the accept and
@@ -293,7 +293,7 @@ as known failures.
 | `flr_done` after `flr_req`, all 63 VFs reset in one cycle with jobs in staging, run, unload, completion write and descriptor read, memory slow behind every unit, PF jobs completing | within 2,000 cycles | 712 cycles, longest set 711 | `test-top` (flr_all_vfs) |
 | `flr_done` after `flr_req`, FLRs staggered by 1, 10 and 100 cycles, a repeated FLR, FLR beside a falling enable, a PF FLR behind a VF set, FLR and tamper in one cycle | within 2,000 cycles | 550 worst when staggered, 1,014 for the PF FLR behind a VF set (longest set 831) | `test-top` (flr_stagger, flr_meet) |
 | `flr_done` after `flr_req`, each kind of reset alone in mid-traffic, then a register access or a doorbell in the first cycle after it | within 2,000 cycles | FLR 716 to 718, PF FLR 712 to 713 | `test-top` (reset_alone) |
-| `flr_done` after `flr_req`, FLR and tamper at every stage of a job | within 2,000 cycles | 801 cycles worst (two functions at once, slow memory behind every unit); `tamper_stages` passes. Run on the queue-manager and key-store checker fixes of this tree before they were merged with the CI changes | `test-top-long` (flr_stages, tamper_stages) |
+| `flr_done` after `flr_req`, FLR and tamper at every stage of a job | within 2,000 cycles | 801 cycles worst over 19 stages (two functions at once, slow memory behind every unit), 224 CPU-seconds; `tamper_stages` passes (75 CPU-seconds) | `test-top-long` (flr_stages, tamper_stages) |
 | Dispatcher acknowledgement of a reset set: functions 3 and 5 with jobs running and staged on two engines and queued; a PF FLR with every engine running, the other contexts staged or staging, one unload and two queued jobs, voided reads and write data held 600 cycles by the memory | at most 1,000 cycles | 134; 741 | `test-dispatch` |
 | Dispatcher acknowledgement of one function, worst over running, staged and queued jobs; unloading with write data held 1,000 cycles | at most 1,000 cycles | 389; 1,142 | `test-dispatch` |
 | RSA-2048 CRT sign, start to done, one engine | at most 200,000 cycles, zero spread | 196,500 cycles (end of work 195,905), spread 0 over 10 jobs | `test-engine-rsa` |
