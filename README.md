@@ -281,13 +281,13 @@ as known failures.
 | P-384 sign, verify, key generation and ECDH over 64 random keys and the edge values | zero spread | 260,000, 200,000, 190,000 and 190,000 cycles, spread 0 over 73, 142, 72 and 76 jobs, on the tree before the multiplier's RAM rows | `test-engine-ec-sweep ENGINE_EC_SWEEP_SIZES=p384` |
 | X25519, start to done, one engine | zero spread | 115,000 cycles, spread 0 over 14 jobs (end of work 110,274) | `test-engine-x25519` |
 | X25519 over 64 random keys and the edge values | zero spread | 115,000 cycles, spread 0 over 103 jobs | `test-engine-x25519-sweep` |
-| P-256 sign at the ports, first operand read to first result write | at most 60,000 cycles, zero spread | 50,036 cycles, spread 0 over the 8 edge keys and 2 random keys | `test-top` (ctime) |
+| P-256 sign at the ports, first operand read to first result write | at most 60,000 cycles, zero spread | 50,033 cycles, spread 0 over the 8 edge keys and 2 random keys | `test-top` (ctime) |
 | AXI request sequence of a P-256 sign over keys | identical | identical | `test-top` (ctime) |
 | Other secret operations at the ports, first operand read to first result write, 2 random keys and the short edge set in CI | zero spread, identical AXI request sequences | P-384 sign 260,039 (2 jobs), P-256 ECDH 86,032 (4), P-256 keygen 44,024 (4), X25519 115,028 (4), RSA-2048 public 18,785 (6), each with one request sequence | `test-top` (ct_sign_p384, ct_ecdh, ct_keygen, ct_x25519, ct_rsa_public) |
 | The same over 64 random keys and every edge value | zero spread, identical AXI request sequences | RSA-2048 public 18,785 over 68 jobs and P-256 keygen 44,024 over 70 jobs; the other sweeps have not been run | `test-top-long` (ct_rsa_public, ct_keygen) |
 | Control and handshakes of two engines signing different keys | equal every cycle | equal over 6 pairs (random keys, d = 1, n - 1, n - 2, all-ones and all-zero entropy) | `test-ct-pair` |
 | P-256 sign, root-of-trust build, dispatch to done | same as the DPU build | 50,000 cycles, spread 0 over 9 runs | `test-rot` |
-| Four engines over one, P-256 signs from 16 queues on 4 functions | at least 3.6 | 4.00: 80.00 and 20.00 signs per million cycles, engines busy over the whole window, every signature checked | `test-top-long` (scaling) |
+| Four engines over one, P-256 signs from 16 queues on 4 functions | at least 3.6 | 4.00: 80.00 and 20.00 signs per million cycles, every signature checked | `test-top-scaling` (one sign per queue); `test-top-long` (scaling, two per queue, engines busy over the whole window) on an earlier tree |
 | P-256 signs beside 8 RSA_PUBLIC 4096 jobs rung ahead of them on four more queues, 4 engines | none | 80.00 signs per million cycles and engines busy over the whole window, every result and signature checked; the long jobs ran first on all four engines, so the window hardly overlaps them | `test-top-long` (scaling_mixed) |
 | Jobs per million cycles with model engines of 6,600 cycles, 4 and 1 engines | none | 603 and 151 (ratio 3.99) | `test-dispatch`, `test-dispatch-one-engine` |
 | `flr_done` after `flr_req`, all 63 VFs reset in one cycle with jobs in staging, run, unload, completion write and descriptor read, memory slow behind every unit, PF jobs completing | within 2,000 cycles | 712 cycles, longest set 711 | `test-top` (flr_all_vfs) |
@@ -297,7 +297,7 @@ as known failures.
 | Dispatcher acknowledgement of a reset set: functions 3 and 5 with jobs running and staged on two engines and queued; a PF FLR with every engine running, the other contexts staged or staging, one unload and two queued jobs, voided reads and write data held 600 cycles by the memory | at most 1,000 cycles | 134; 741 | `test-dispatch` |
 | Dispatcher acknowledgement of one function, worst over running, staged and queued jobs; unloading with write data held 1,000 cycles | at most 1,000 cycles | 389; 1,142 | `test-dispatch` |
 | RSA-2048 CRT sign, start to done, one engine | at most 200,000 cycles, zero spread | 196,500 cycles (end of work 195,905), spread 0 over 10 jobs | `test-engine-rsa` |
-| RSA-2048 CRT sign at the ports, key from a slot loaded by RSA KEY_LOAD | zero spread, identical AXI request sequences | 218,053 cycles first operand read to first result write, 218,324 doorbell to completion, spread 0 over 2 jobs, on the tree before the multiplier's dependent start and the 196,500-cycle program | `test-top` (ct_rsa_sign) |
+| RSA-2048 CRT sign at the ports, key from a slot loaded by RSA KEY_LOAD | zero spread, identical AXI request sequences | 196,553 cycles first operand read to first result write, 196,824 doorbell to completion, spread 0 over 2 jobs, one AXI request sequence | `test-top` (ct_rsa_sign) |
 | RSA-3072 CRT sign, start to done | zero spread | 816,500 cycles, spread 0 | `test-engine-rsa` |
 | RSA KEY_LOAD, public and CRT sign over 64 random keys at 2,048, 3,072 and 4,096 bits | zero spread | 9,000 / 18,700 / 218,000, 15,000 / 38,800 / 816,500 and 24,500 / 67,600 / 1,577,500 cycles, spread 0 over 64 jobs each, 192 signatures checked by Python, on the tree before the multiplier's RAM rows | `test-engine-rsa-long` |
 | RSA-4096 CRT sign, start to done | zero spread | 1,577,500 cycles (one job) | `test-engine-rsa-4096` |
@@ -319,7 +319,7 @@ as known failures.
 | Key store acknowledgement of a set with two FLRs and a falling enable, four of six full slots to clear | at most 512 cycles | 54 | `test-keystore` |
 | READY after reset | at most 1,024 cycles | 399, counted from the previous reset release (about 9 cycles early) | `test-pke-smoke` |
 | Reads and writes outstanding on AXI | 16 and 8 | 16 and 8 | `test-dma` |
-| `make ci` on 8 cores, from a clean clone | at most 90 CPU-minutes (user plus system), aim 30 minutes | 252 CPU-minutes and 51 minutes of wall time (3,045 s), clean clone and empty HOME, with a layout run beside it; 3,481 verdicts passed, 8 failed (the 6 listed known failures, and `lint-format` and mutant row 3, both mended after the run; mutant row 3 was then killed by `test-mmul`) | `.ci/run` |
+| `make ci` on 8 cores, from a clean clone | at most 90 CPU-minutes (user plus system), aim 30 minutes | 151 CPU-minutes (8,606 s user, 461 s system) and 32 minutes of wall time (1,896 s), clean clone, empty HOME, no other work on the machine; 3,503 verdicts passed, 6 failed (the 6 listed known failures). The run pinned to two cores was not made | `.ci/run` |
 
 The P-256 sign program is padded to a fixed 50,000 cycles, so the count
 cannot depend on when the work ends. The blinded scalar is split into three
@@ -589,17 +589,31 @@ Each line is a failing test, a missed target or a feature not built yet.
   It timed out after 20 minutes at depth 2 with yices and after 40 minutes
   at depth 1 with bitwuzla. Rows 21 and 22 are waived by argument.
 - `make ci` misses its budget of 90 CPU-minutes. The last clean-clone
-  `.ci/run` took 252 CPU-minutes (user plus system) and 51 minutes of wall
-  time on 8 cores, with a layout run and other builds sharing the machine.
-  The 2-core time is not measured; at this CPU time it would be well over the
-  120-minute limit. The largest items, in CPU-seconds: the top-level test runs
-  3,221 (x25519 530, ecdh 443, rsa_sign 326, ec_verify 292, ctime 204,
-  rsa_fault 177, rsa_pq 167, ct_rsa_sign 163, rsa_public 154), `elab-dpu`
-  1,864, the four-engine `msl_pke` build 1,557, the 30 mutant rows 2,104 in
-  all, `test-engine-ec` 800, `test-engine-rsa` 649, `formal-ct` 611, the
-  one-engine build 358, `test-rot` 348 and `elab-rot` 323. The opcode
-  feature tests at the top level repeat cases of the engine-port benches on a
-  four-engine build that simulates about 2,600 cycles per CPU-second.
+  `.ci/run` took 151 CPU-minutes (9,067 CPU-seconds) and 32 minutes of wall
+  time on 8 cores with nothing else running, against 252 CPU-minutes before
+  the reductions of this tree. The 2-core time is not measured; at this CPU
+  time it would be at least 76 minutes. CPU-seconds by part, against the
+  earlier run: the top level 2,955 (5,391), of which the test runs take
+  1,747 (ctime 215, ct_rsa_sign 184, x25519 159, long_beside 137, ec_verify
+  111, rsa_fault 110), the four-engine build 620, the one-engine build 339
+  and the scaling test 226; the 30 mutant rows 2,030 (2,104, which did not
+  count a bench stopped at its kill); the engine-side benches about 2,380
+  (3,370); the host-side benches about 980 (1,286); `formal-ct` 488;
+  elaboration 130 (2,187). About 66 % of the top level's simulation time is
+  engine code, which costs the same on an idle engine as on a busy one.
+- Mutant copies rarely take objects from the tree build's compiler cache.
+  A row whose line changes the model's root header (rows 7, 21 and 31, for
+  example) rebuilds its whole bench, because every file includes that header
+  through the precompiled header. Rows with an unchanged header hit the
+  cache of an earlier copy of the same bench but not that of the tree build
+  (rows 8 and 19 took 3 of 52 and 3 of 38 compiles from the cache, rows 27
+  and 29 after them 35 of 38). The likely cause is that the precompiled
+  header holds absolute paths, which differ between the tree and a copy;
+  this has not been confirmed. Rows 7, 6, 21, 8 and 26 take 963
+  CPU-seconds of the 2,030.
+- After the testbench changes of this tree (batched opcode tests, the ECDH
+  off-curve case), the long tests `curves`, `sign_curves`, `rsa_short`,
+  `fault_rsa` and `fault_x25519` of `test-top-long` were not run.
 - The testbench's READY figure counts from the previous reset release, so it
   overstates the time by about 9 cycles.
 - `make elab` checks each module netlist on its own, so combinational loops
