@@ -120,8 +120,9 @@ The `msl_pke` testbench is built once, in `build/top`, for `test-top`,
 `test-top-scaling`, `test-pke-smoke` and `test-top-long`. It is built
 without module inlining (`--inline-mult 1`), so the four engines share one
 copy of the engine code (75 MB of C++ against 112 MB inlined), and its
-per-cycle code is compiled at -O1, which took 468 CPU-seconds against about
-1,600 at -O2 and simulates within a few percent of the -O2 build. The
+per-cycle code is compiled at -O1. The build took 620 CPU-seconds in the
+last CI run, against 1,557 at -O2 in the run before, and the -O1 build
+simulated within about 5 % of the -O2 one in side-by-side runs. The
 opcode tests at the top level submit their independent jobs together on
 several queues, so the four engines run them side by side. The scaling
 ratio also needs a one-engine build (`build/top_one_engine`), which runs one
