@@ -327,16 +327,16 @@ def tool(command, cwd, log, seconds):
             return None
 
 
-def prepare_side(tree, top, name, work, seconds):
-    """Elaborate one copy of the unit flat, with every register as an extra output."""
+def prepare_side(tree, top, name, work, seconds, exposed=True):
+    """Elaborate one copy of the unit flat, with every register as an extra output unless asked not to."""
     script = work / f"{name}.ys"
-    script.write_text(
-        f"read_slang --top {top} -f rtl/msl_pke.f\n"
-        f"hierarchy -top {top}\nprep -top {top}\nflatten\nmemory_map\nsetundef -undriven -zero\nopt_clean\nhierarchy -top {top}\n"
-        f"tee -q -o {work / (name + '_ports.txt')} portlist\n"
-        f"expose -dff w:*\n"
-        f"tee -q -o {work / (name + '_exposed.txt')} portlist\n"
-        f"rename {top} equiv_{name}\nwrite_rtlil {work / (name + '.il')}\n")
+    text = (f"read_slang --top {top} -f rtl/msl_pke.f\n"
+            f"hierarchy -top {top}\nprep -top {top}\nflatten\nmemory_map\nsetundef -undriven -zero\nopt_clean\nhierarchy -top {top}\n"
+            f"tee -q -o {work / (name + '_ports.txt')} portlist\n")
+    if exposed:
+        text += f"expose -dff w:*\ntee -q -o {work / (name + '_exposed.txt')} portlist\n"
+    text += f"rename {top} equiv_{name}\nwrite_rtlil {work / (name + '.il')}\n"
+    script.write_text(text)
     return tool(["yosys", "-q", "-s", str(script)], tree, work / f"{name}.log", seconds)
 
 
@@ -409,6 +409,8 @@ def equiv_one(row, build):
     top = settings.get("top", "-")
     if top in ("-", "", None):
         top = re.search(r"^module\s+(\w+)", (tree / row["file"]).read_text(), re.M).group(1)
+    if settings.get("engine") == "sat":
+        return matched_one(settings, top, work, tree, started)
     free = [f for f in settings["free"].split(",") if f and f != "-"]
     for name, source in (("ref", ROOT), ("mut", tree)):
         code = prepare_side(source, top, name, work, EQUIV_SECONDS)
@@ -443,17 +445,68 @@ def equiv_one(row, build):
     return f"FAIL proof {' '.join(status) or 'ended without status'} (exit {code}) after {seconds:.0f} s, see {work / 'sby.log'}"
 
 
+# Every register and RAM bit of the two copies becomes a shared input (its output) and a compared
+# output (its next value). No flip-flop, memory or latch may be left over, because one that stayed
+# would hide a difference behind it.
+MATCHED_CHECK = """read_rtlil ref.il
+read_rtlil mut.il
+dffunmap
+opt_clean
+select -assert-none t:$mem* t:$*latch* t:$adff* t:$aldff* t:$dffsr* t:$sr
+expose -evert-dff
+opt_clean
+select -assert-none t:$*dff* t:$ff
+miter -equiv -flatten -make_outputs equiv_ref equiv_mut miter
+hierarchy -top miter
+opt -fast
+sat -verify -prove trigger 0 miter
+"""
+
+
+def matched_one(settings, top, work, tree, started):
+    """Both copies with registers matched by name, their next-state and output logic proved equal."""
+    for name, source in (("ref", ROOT), ("mut", tree)):
+        code = prepare_side(source, top, name, work, EQUIV_SECONDS, exposed=False)
+        if code != 0:
+            return f"FAIL {name} copy of {top} does not elaborate, see {work / (name + '.log')}"
+    if read_ports(work / "mut_ports.txt") != read_ports(work / "ref_ports.txt"):
+        return "FAIL the two copies differ in ports"
+    (work / "matched.ys").write_text(MATCHED_CHECK)
+    log = work / "matched.log"
+    code = tool(["yosys", "-q", "-l", str(log), "-s", "matched.ys"], work, work / "matched.out", EQUIV_SECONDS)
+    seconds = time.monotonic() - started
+    if code is None:
+        return f"FAIL wall-clock time-out after {seconds:.0f} s"
+    text = log.read_text(errors="replace") if log.exists() else ""
+    if code == 0 and "SAT proof finished - no model found: SUCCESS!" in text:
+        return (f"PASS next state and outputs of {top} proved equal for every common state and input, "
+                f"registers matched by name, in {seconds:.0f} s")
+    if "SAT proof finished - model found: FAIL!" in text:
+        return f"FAIL the copies differ for some common state and input after {seconds:.0f} s, see {log}"
+    return f"FAIL check ended without a result (exit {code}) after {seconds:.0f} s, see {work / 'matched.out'}"
+
+
+def child_seconds():
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
+
+
 def equiv(args):
     rows = {r["id"]: r for r in read_table()}
+    failed = False
     for row_id in args.rows:
         if row_id not in rows:
             print(f"TEST mutant-equiv-{row_id} FAIL no row with this id")
+            failed = True
             continue
+        cpu = child_seconds()
         try:
             verdict = equiv_one(rows[row_id], args.build)
         except (OSError, ValueError, AttributeError) as error:
             verdict = f"FAIL {error}"
-        print(f"TEST mutant-equiv-{row_id} {verdict}", flush=True)
+        failed = failed or not verdict.startswith("PASS")
+        print(f"TEST mutant-equiv-{row_id} {verdict}, {child_seconds() - cpu:.0f} CPU s", flush=True)
+    sys.exit(1 if failed else 0)
 
 def rules(args):
     """Make rules with one goal per active row, each after the run of its own bench."""
