@@ -327,10 +327,11 @@ def tool(command, cwd, log, seconds):
             return None
 
 
-def prepare_side(tree, top, name, work, seconds, exposed=True):
+def prepare_side(tree, top, name, work, seconds, exposed=True, params=()):
     """Elaborate one copy of the unit flat, with every register as an extra output unless asked not to."""
     script = work / f"{name}.ys"
-    text = (f"read_slang --top {top} -f rtl/msl_pke.f\n"
+    overrides = "".join(f" -G {p}" for p in params)
+    text = (f"read_slang --top {top}{overrides} -f rtl/msl_pke.f\n"
             f"hierarchy -top {top}\nprep -top {top}\nflatten\nmemory_map\nsetundef -undriven -zero\nopt_clean\nhierarchy -top {top}\n"
             f"tee -q -o {work / (name + '_ports.txt')} portlist\n")
     if exposed:
@@ -363,11 +364,15 @@ def is_free(name, free):
 
 
 def wrapper(ports, exposed, free, checks):
-    """Both copies on the same inputs, reset in the first cycle, outputs and registers compared."""
+    """Both copies on the same inputs, reset in the first cycle, outputs and registers compared.
+    A free input reaches each copy from an input of its own, which the checks relate."""
     inputs = [n for n, (d, _) in ports.items() if d == "input"]
     outputs = [n for n, (d, _) in exposed.items() if d == "output"]
-    lines = ["module equiv_top (", ",\n".join(
-        f"    input wire [{ports[n][1] - 1}:0] {escaped(n)}" for n in inputs), ");"]
+    declared = []
+    for n in inputs:
+        for name in ([f"ref_{n}", f"mut_{n}"] if is_free(n, free) else [n]):
+            declared.append(f"    input wire [{ports[n][1] - 1}:0] {escaped(name)}")
+    lines = ["module equiv_top (", ",\n".join(declared), ");"]
     # Every output and register is named after itself, so that a row's checks can use it.
     # A register whose name clashes with a port gets _q appended.
     names = {}
@@ -378,7 +383,7 @@ def wrapper(ports, exposed, free, checks):
         names[name] = wire
         lines.append(f"  wire [{exposed[name][1] - 1}:0] ref_{names[name]}, mut_{names[name]};  // {name}")
     for side in ("ref", "mut"):
-        connections = [f".{escaped(n)}({escaped(n)})" for n in inputs]
+        connections = [f".{escaped(n)}({escaped(side + '_' + n if is_free(n, free) else n)})" for n in inputs]
         connections += [f".{escaped(n)}({side}_{names[n]})" for n in outputs]
         lines.append(f"  equiv_{side} {side}_unit (\n    " + ",\n    ".join(connections) + ");")
     lines += ["  reg init = 1'b1;", "  always @(posedge clk) init <= 1'b0;",
@@ -409,11 +414,31 @@ def equiv_one(row, build):
     top = settings.get("top", "-")
     if top in ("-", "", None):
         top = re.search(r"^module\s+(\w+)", (tree / row["file"]).read_text(), re.M).group(1)
+    params = [p for p in (settings.get("params") or "-").split(",") if p != "-"]
     if settings.get("engine") == "sat":
-        return matched_one(settings, top, work, tree, started)
+        return matched_one(top, work, tree, params, started)
     free = [f for f in settings["free"].split(",") if f and f != "-"]
+    verdict = lockstep_one(row, settings, top, work, tree, free, params, EQUIV_DIR / f"m{row['id']}.sv", started)
+    if not verdict.startswith("PASS"):
+        return verdict
+    # Each reader of the free registers must ignore them where the row's invariant does not hold
+    readers = [r for r in (settings.get("readers") or "-").split(",") if r != "-"]
+    for reader in readers:
+        part = work / reader
+        part.mkdir(parents=True, exist_ok=True)
+        checks = EQUIV_DIR / f"m{row['id']}_{reader}.sv"
+        if not checks.exists():
+            return f"FAIL no checks file {checks.name} for reader {reader}"
+        result = lockstep_one(row, settings, reader, part, tree, free, params, checks, started)
+        if not result.startswith("PASS"):
+            return f"FAIL reader {reader}: {result[5:]}"
+    return verdict + (f", free registers ignored by {', '.join(readers)} where the invariant fails" if readers else "")
+
+
+def lockstep_one(row, settings, top, work, tree, free, params, checks_file, started):
+    """Lock-step k-induction of the two copies of top, all registers compared except the free ones."""
     for name, source in (("ref", ROOT), ("mut", tree)):
-        code = prepare_side(source, top, name, work, EQUIV_SECONDS)
+        code = prepare_side(source, top, name, work, EQUIV_SECONDS, params=params)
         if code != 0:
             return f"FAIL {name} copy of {top} does not elaborate, see {work / (name + '.log')}"
     ports = read_ports(work / "ref_ports.txt")
@@ -422,10 +447,9 @@ def equiv_one(row, build):
         return "FAIL the two copies differ in ports or register names"
     for name in free:
         if not any(is_free(n, [name]) for n in exposed):
-            return f"FAIL free register {name} not found"
+            return f"FAIL free signal {name} not found in {top}"
     if "clk" not in ports or "rst_n" not in ports:
         return f"FAIL {top} has no clk and rst_n inputs"
-    checks_file = EQUIV_DIR / f"m{row['id']}.sv"
     checks = checks_file.read_text() if checks_file.exists() else ""
     (work / "equiv_top.sv").write_text(wrapper(ports, exposed, free, checks))
     (work / "equiv.sby").write_text(
@@ -463,10 +487,10 @@ sat -verify -prove trigger 0 miter
 """
 
 
-def matched_one(settings, top, work, tree, started):
+def matched_one(top, work, tree, params, started):
     """Both copies with registers matched by name, their next-state and output logic proved equal."""
     for name, source in (("ref", ROOT), ("mut", tree)):
-        code = prepare_side(source, top, name, work, EQUIV_SECONDS, exposed=False)
+        code = prepare_side(source, top, name, work, EQUIV_SECONDS, exposed=False, params=params)
         if code != 0:
             return f"FAIL {name} copy of {top} does not elaborate, see {work / (name + '.log')}"
     if read_ports(work / "mut_ports.txt") != read_ports(work / "ref_ports.txt"):
