@@ -418,7 +418,7 @@ def equiv_one(row, build):
     if settings.get("engine") == "sat":
         return matched_one(top, work, tree, params, started)
     free = [f for f in settings["free"].split(",") if f and f != "-"]
-    verdict = lockstep_one(row, settings, top, work, tree, free, params, EQUIV_DIR / f"m{row['id']}.sv", started)
+    verdict = lockstep_one(settings, top, work, tree, free, params, EQUIV_DIR / f"m{row['id']}.sv", started)
     if not verdict.startswith("PASS"):
         return verdict
     # Each reader of the free registers must ignore them where the row's invariant does not hold
@@ -429,13 +429,13 @@ def equiv_one(row, build):
         checks = EQUIV_DIR / f"m{row['id']}_{reader}.sv"
         if not checks.exists():
             return f"FAIL no checks file {checks.name} for reader {reader}"
-        result = lockstep_one(row, settings, reader, part, tree, free, params, checks, started)
+        result = lockstep_one(settings, reader, part, tree, free, params, checks, started)
         if not result.startswith("PASS"):
             return f"FAIL reader {reader}: {result[5:]}"
     return verdict + (f", free registers ignored by {', '.join(readers)} where the invariant fails" if readers else "")
 
 
-def lockstep_one(row, settings, top, work, tree, free, params, checks_file, started):
+def lockstep_one(settings, top, work, tree, free, params, checks_file, started):
     """Lock-step k-induction of the two copies of top, all registers compared except the free ones."""
     for name, source in (("ref", ROOT), ("mut", tree)):
         code = prepare_side(source, top, name, work, EQUIV_SECONDS, params=params)
