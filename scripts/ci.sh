@@ -30,9 +30,12 @@ export CI_WIDE_JOBS=$((cores >= 8 ? 4 : (cores >= 2 ? 2 : 1)))
 export CI_TOP_JOBS=$((cores >= 8 ? cores : CI_WIDE_JOBS))
 
 # Compiler cache for the Verilator builds. A mutant copy differs from its bench in one
-# line, so most of its objects come from the cache unless the line changes a header.
+# line, so most of its objects come from the cache unless the line changes a header. The
+# launcher keys the objects on a checksum of the precompiled header's text, since the .gch
+# bytes differ between two compiles.
 if command -v ccache >/dev/null; then
-  export OBJCACHE=ccache
+  export OBJCACHE=$PWD/scripts/objcache.sh
+  export CCACHE_PCH_EXTSUM=true
   export CCACHE_DIR=$(realpath -m "$BUILD/ccache")
   export CCACHE_BASEDIR=$PWD
   export CCACHE_NOHASHDIR=1
