@@ -121,8 +121,9 @@ def draw(args):
                      "old": text.strip(), "new": mutate(text.strip()), "test": test})
         next_id += 1
     TABLE.parent.mkdir(parents=True, exist_ok=True)
+    header = [l for l in TABLE.read_text().splitlines(keepends=True) if l.startswith("#")] if TABLE.exists() else []
     with TABLE.open("w", newline="") as handle:
-        handle.write("# Deliberate test bugs: each row is a one-line fault applied to a copy of the tree, never to the product.\n")
+        handle.write("".join(header) or "# Deliberate test bugs: each row is a one-line fault applied to a copy of the tree, never to the product.\n")
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
         writer.writeheader()
         writer.writerows(rows)
@@ -194,7 +195,35 @@ def cache_counts(path):
     return hits, sum(1 for c in calls if c.strip())
 
 
-def run_one(row, build, baseline, make_jobs=2):
+class TreeVerdicts:
+    """Verdicts of the unmutated tree's run of one bench, read from its log as they come."""
+
+    def __init__(self, test, build, beside):
+        self.log = Path(os.environ.get("BUILD", "build")) / "logs" / f"{test}.log"
+        self.times = self.log.with_suffix(".time")
+        if not beside and not self.log.exists():
+            subprocess.run(["make", "--no-print-directory", test, f"BUILD={build}/baseline"], cwd=ROOT,
+                           capture_output=True, text=True)
+            self.log = Path(build) / "baseline" / "logs" / f"{test}.log"
+            self.times = self.log.with_suffix(".time")
+        self.beside = beside
+
+    def finished(self):
+        if not self.beside:
+            return True
+        return self.times.exists() and self.times.stat().st_size > 0
+
+    def verdict(self, name):
+        """PASS or FAIL of a case on the tree, None while the tree's run has not reached it."""
+        done = self.finished()
+        text = self.log.read_text(errors="replace") if self.log.exists() else ""
+        verdicts = dict(VERDICT.findall(text))
+        if name in verdicts:
+            return verdicts[name]
+        return "PASS" if done else None
+
+
+def run_one(row, build, tree, make_jobs=2):
     """Run the row's bench on its copy and stop it at the first case that fails there and not on the tree."""
     work = Path(build) / f"m{row['id']}"
     if not copy_mutated(row, work):
@@ -204,7 +233,7 @@ def run_one(row, build, baseline, make_jobs=2):
     # Line-buffered output from every process of the bench, so a verdict reaches the log when it is printed
     environment = dict(os.environ, PYTHONUNBUFFERED="1")
     cache_log = (work / "ccache.log").resolve()
-    if environment.get("OBJCACHE") == "ccache":
+    if environment.get("OBJCACHE"):
         environment["CCACHE_STATSLOG"] = str(cache_log)
     command = ["make", "--no-print-directory", row["test"], "BUILD=build", f"JOBS={make_jobs}"]
     process = subprocess.Popen(["stdbuf", "-oL", "-eL"] + command, cwd=work, env=environment,
@@ -213,6 +242,16 @@ def run_one(row, build, baseline, make_jobs=2):
     killed_by = None
     returncode = None
     seconds = 0.0
+
+    # A case that fails on the copy is a kill once the tree has passed it. The tree's own run
+    # can still be going, so an undecided case is looked at again every second.
+    def first_kill():
+        text = log.read_text(errors="replace") if log.exists() else ""
+        for name, verdict in VERDICT.findall(text):
+            if verdict == "FAIL" and tree.verdict(name) == "PASS":
+                return name
+        return None
+
     while returncode is None:
         time.sleep(1)
         pid, status, usage = os.wait4(process.pid, os.WNOHANG)
@@ -220,10 +259,7 @@ def run_one(row, build, baseline, make_jobs=2):
             returncode = os.waitstatus_to_exitcode(status)
             process.returncode = returncode
             seconds = usage.ru_utime + usage.ru_stime + stop_group(process.pid)
-        text = log.read_text(errors="replace") if log.exists() else ""
-        newly_failed = [n for n, v in VERDICT.findall(text) if v == "FAIL" and baseline.get(n) != "FAIL"]
-        if returncode is None and newly_failed:
-            killed_by = newly_failed[0]
+        killed_by = first_kill() if returncode is None else None
         if returncode is None and (killed_by or time.monotonic() > deadline):
             seconds = stop_group(process.pid)
             process.returncode = -signal.SIGKILL
@@ -240,23 +276,17 @@ def run_one(row, build, baseline, make_jobs=2):
     if not verdicts:
         return row, f"FAIL no verdict (make exit {returncode}, {cpu})"
     if build_failure(work, text):
-        return row, f"FAIL mutant does not build, the row must be replaced ({cpu})"
-    newly_failed = [n for n, v in verdicts if v == "FAIL" and baseline.get(n) != "FAIL"]
-    if newly_failed:
-        stopped = ", bench stopped there" if killed_by else ""
-        return row, f"PASS killed by {newly_failed[0]}{stopped} ({cpu})"
+        return row, f"FAIL does not build, which is no kill ({cpu})"
+    while killed_by is None and not tree.finished() and time.monotonic() < deadline:
+        killed_by = first_kill()
+        time.sleep(1)
+    killed_by = killed_by or first_kill()
+    if killed_by:
+        stopped = ", bench stopped there" if returncode is None else ""
+        return row, f"PASS killed by {killed_by}{stopped} ({cpu})"
+    if not tree.finished():
+        return row, f"FAIL the tree's run of {row['test']} did not end in time, not a kill ({cpu})"
     return row, f"FAIL survived ({cpu})"
-
-
-def baseline_verdicts(test, build):
-    """Verdicts of the unmutated tree: the CI log when present, else a fresh run."""
-    log = Path(os.environ.get("BUILD", "build")) / "logs" / f"{test}.log"
-    if not log.exists():
-        subprocess.run(["make", "--no-print-directory", test, f"BUILD={build}/baseline"], cwd=ROOT,
-                       capture_output=True, text=True)
-        log = Path(build) / "baseline" / "logs" / f"{test}.log"
-    text = log.read_text(errors="replace") if log.exists() else ""
-    return dict(VERDICT.findall(text))
 
 
 def active_rows():
@@ -270,9 +300,50 @@ def use_cache(build):
     """Compiler cache for the copies when the caller has not set one: a copy's objects match the tree's."""
     if "OBJCACHE" in os.environ or not shutil.which("ccache"):
         return
-    os.environ["OBJCACHE"] = "ccache"
+    os.environ["OBJCACHE"] = str(ROOT / "scripts" / "objcache.sh")
+    os.environ["CCACHE_PCH_EXTSUM"] = "true"
     os.environ.setdefault("CCACHE_BASEDIR", os.path.commonpath([str(ROOT), str(Path(build).resolve())]))
     os.environ.setdefault("CCACHE_NOHASHDIR", "1")
+
+
+# PROVED ROWS
+PROOF_TABLE = ROOT / "dv" / "mutants" / "equiv" / "rows.tsv"
+
+
+def proved_rows():
+    """Ids whose proof settings carry the verdict proved; a table without the column proves nothing."""
+    if not PROOF_TABLE.exists():
+        return set()
+    with PROOF_TABLE.open() as handle:
+        entries = csv.DictReader((l for l in handle if not l.startswith("#")), delimiter="\t")
+        return {e["id"] for e in entries if (e.get("verdict") or "").strip() == "proved"}
+
+
+def prove_one(row, build):
+    """The row's equivalence proof in place of its bench. Only a passing proof counts."""
+    work = Path(build) / f"m{row['id']}"
+    work.mkdir(parents=True, exist_ok=True)
+    log = work / "proof.log"
+    command = [sys.executable, str(Path(__file__).resolve()), "equiv", "--build", str(Path(build) / "equiv"), row["id"]]
+    with log.open("w") as handle:
+        process = subprocess.Popen(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT, start_new_session=True)
+    deadline = time.monotonic() + MUTANT_SECONDS
+    returncode = None
+    seconds = 0.0
+    while returncode is None and time.monotonic() < deadline:
+        time.sleep(1)
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            returncode = os.waitstatus_to_exitcode(status)
+            seconds = usage.ru_utime + usage.ru_stime + stop_group(process.pid)
+    if returncode is None:
+        seconds = stop_group(process.pid)
+        return row, f"FAIL proof wall-clock time-out after {MUTANT_SECONDS} s ({seconds:.0f} CPU-s)"
+    verdicts = re.findall(r"^TEST \S+ (PASS|FAIL)\b ?(.*)$", log.read_text(errors="replace"), re.M)
+    if returncode != 0 or len(verdicts) != 1 or verdicts[0][0] != "PASS":
+        reason = verdicts[-1][1] if verdicts else "no verdict"
+        return row, f"FAIL proof did not pass (exit {returncode}, {reason}, {seconds:.0f} CPU-s)"
+    return row, f"PASS proved equivalent, {verdicts[0][1]} ({seconds:.0f} CPU-s)"
 
 
 def run(args):
@@ -288,10 +359,17 @@ def run(args):
     if not selected:
         print("TEST mutants FAIL no active mutant rows")
         return
-    baselines = {test: baseline_verdicts(test, args.build) for test in sorted({r["test"] for r in selected})}
+    proved = proved_rows()
+    benches = sorted({r["test"] for r in selected if r["id"] not in proved})
+    trees = {test: TreeVerdicts(test, args.build, args.beside_tree) for test in benches}
+
+    def one(row):
+        if row["id"] in proved:
+            return prove_one(row, args.build)
+        return run_one(row, args.build, trees[row["test"]], args.make_jobs)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        runs = pool.map(lambda r: run_one(r, args.build, baselines[r["test"]], args.make_jobs), selected)
-        for row, verdict in runs:
+        for row, verdict in pool.map(one, selected):
             print(f"TEST mutant-{row['id']}-{row['unit']} {verdict}")
 
 
@@ -455,21 +533,42 @@ def equiv(args):
             verdict = f"FAIL {error}"
         print(f"TEST mutant-equiv-{row_id} {verdict}", flush=True)
 
+def bench_builds():
+    """Goals that build a bench of their own (named *-bench), by the test that runs it."""
+    database = subprocess.run(["make", "--no-print-directory", "-prq", "-f", "Makefile", "print-tests"], cwd=ROOT,
+                              capture_output=True, text=True).stdout
+    builds = {}
+    for test, names in re.findall(r"^(test-[\w-]+):(?![:=])([^=\n]*)$", database, re.M):
+        goals = [n for n in names.replace("|", " ").split() if n.endswith("-bench")]
+        if goals:
+            builds[test] = goals
+    return builds
+
+
 def rules(args):
-    """Make rules with one goal per active row, each after the run of its own bench."""
+    """Make rules with one goal per active row, each after the build of its own bench."""
     selected = active_rows()
     if not selected:
         print("CI_MUTANT_LOGS := mutants")
         print("ci-mutants:\n\t@scripts/run_test.sh mutants python3 scripts/mutants.py run")
         return
     print(f"CI_MUTANT_LOGS := {' '.join('mutant-' + r['id'] for r in selected)}")
+    proved = proved_rows()
+    builds = bench_builds()
     # Known survivors run their whole bench, so they start first within their group
     known = ROOT / "dv" / "known_failures.txt"
     survivors = set(re.findall(r"^mutant-(\d+)-", known.read_text(), re.M)) if known.exists() else set()
     for row in sorted(selected, key=lambda r: (r["id"] not in survivors, int(r["id"]))):
-        print(f"ci-mutant-{row['id']}: {row['test']}")
+        # A proved row needs no bench. A bench built inside its test's own recipe is ready only
+        # when that test ends, so such a row waits for the whole test.
+        if row["id"] in proved:
+            after = ""
+        else:
+            after = " ".join(builds.get(row["test"], [row["test"]]))
+        beside = " --beside-tree" if row["id"] not in proved else ""
+        print(f"ci-mutant-{row['id']}: {after}".rstrip())
         print(f"\t@scripts/run_test.sh mutant-{row['id']} python3 scripts/mutants.py run --build $(BUILD)/mutants "
-              f"--jobs 1 --make-jobs $(JOBS) --ids {row['id']}")
+              f"--jobs 1 --make-jobs $(JOBS){beside} --ids {row['id']}")
 
 
 def main():
@@ -478,13 +577,15 @@ def main():
     d = sub.add_parser("draw")
     d.add_argument("--count", type=int, default=30)
     d.add_argument("--zero-seed", action="store_true")
-    d.add_argument("--drop", nargs="*", default=[], help="ids of rows that do not build or whose line is gone")
+    d.add_argument("--drop", nargs="*", default=[], help="ids of rows whose line is gone")
     d.add_argument("--kind", choices=("control", "data"), help="draw replacement rows of one kind")
     r = sub.add_parser("run")
     r.add_argument("--build", default="build/mutants")
     r.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     r.add_argument("--make-jobs", type=int, default=2, help="Verilator build jobs of each mutant")
     r.add_argument("--ids", nargs="*", help="run only these rows, apart or joined by commas")
+    r.add_argument("--beside-tree", action="store_true",
+                   help="the tree's run of each bench is in progress beside the rows, read its log as it grows")
     sub.add_parser("rules")
     e = sub.add_parser("equiv")
     e.add_argument("rows", nargs="+", help="table rows to prove equivalent to the original")

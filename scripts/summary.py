@@ -7,15 +7,20 @@ from pathlib import Path
 build = Path(sys.argv[1])
 targets = sys.argv[2:]
 known = set()
+waived = set()
 known_file = Path("dv/known_failures.txt")
 if known_file.exists():
     for line in known_file.read_text().splitlines():
-        line = line.split("#", 1)[0].strip()
-        if line:
-            known.add(line.split()[0])
+        entry, _, reason = line.partition("#")
+        if entry.strip():
+            known.add(entry.split()[0])
+            if reason.strip().startswith("waived"):
+                waived.add(entry.split()[0])
 
 passed = failed = known_failed = 0
 unexpected = []
+# Mutant rows by outcome. Only a kill or a passing proof is a pass.
+outcomes = {"killed": 0, "proved equivalent": 0, "waived": 0, "survived": 0, "does not build": 0, "other failure": 0}
 for target in targets:
     log = build / "logs" / f"{target}.log"
     lines = log.read_text(errors="replace").splitlines() if log.exists() else []
@@ -29,6 +34,17 @@ for target in targets:
             unexpected.append(f"unparsed: {line}")
             continue
         name, verdict = match.group(1), match.group(2)
+        if re.fullmatch(r"mutant-\d+(-\w+)?", name):
+            reason = match.group(3)
+            if verdict == "PASS":
+                outcome = "proved equivalent" if "proved equivalent" in reason else "killed"
+            elif "does not build" in reason:
+                outcome = "does not build"
+            elif "survived" in reason:
+                outcome = "waived" if name in waived else "survived"
+            else:
+                outcome = "other failure"
+            outcomes[outcome] += 1
         if verdict == "PASS":
             passed += 1
         elif name in known or target in known:
@@ -40,6 +56,8 @@ for target in targets:
 
 for line in unexpected:
     print(f"unexpected failure: {line}")
+if sum(outcomes.values()):
+    print("mutant rows: " + ", ".join(f"{count} {outcome}" for outcome, count in outcomes.items()))
 print(f"known failures (listed in the README): {known_failed}")
 print(f"{passed} passed, {failed + known_failed} failed")
 sys.exit(1 if failed else 0)
