@@ -4,6 +4,7 @@ import argparse
 import concurrent.futures
 import csv
 import ctypes
+import filecmp
 import os
 import re
 import resource
@@ -223,6 +224,20 @@ class TreeVerdicts:
         return "PASS" if done else None
 
 
+def same_model(work):
+    """True when the copy's one Verilator model equals the tree's in every generated C++ file."""
+    listings = list((work / "build").rglob("*__verFiles.dat"))
+    if len(listings) != 1:
+        return False
+    copy_dir = listings[0].parent
+    tree_dir = ROOT / os.environ.get("BUILD", "build") / copy_dir.relative_to(work / "build")
+    names = sorted(p.name for p in copy_dir.iterdir() if p.suffix in (".cpp", ".h"))
+    tree_names = sorted(p.name for p in tree_dir.iterdir() if p.suffix in (".cpp", ".h")) if tree_dir.is_dir() else []
+    if not names or names != tree_names:
+        return False
+    return all(filecmp.cmp(copy_dir / n, tree_dir / n, shallow=False) for n in names)
+
+
 def run_one(row, build, tree, make_jobs=2):
     """Run the row's bench on its copy and stop it at the first case that fails there and not on the tree."""
     work = Path(build) / f"m{row['id']}"
@@ -252,6 +267,8 @@ def run_one(row, build, tree, make_jobs=2):
                 return name
         return None
 
+    # The same model in the same bench gives the tree's verdicts, so its run is not repeated
+    compared = False
     while returncode is None:
         time.sleep(1)
         pid, status, usage = os.wait4(process.pid, os.WNOHANG)
@@ -259,6 +276,11 @@ def run_one(row, build, tree, make_jobs=2):
             returncode = os.waitstatus_to_exitcode(status)
             process.returncode = returncode
             seconds = usage.ru_utime + usage.ru_stime + stop_group(process.pid)
+        if returncode is None and not compared and list((work / "build").rglob("*__verFiles.dat")):
+            compared = True
+            if same_model(work):
+                seconds = stop_group(process.pid)
+                return row, f"FAIL survived, its model is byte-identical to the tree's, bench not run ({seconds:.0f} CPU-s)"
         killed_by = first_kill() if returncode is None else None
         if returncode is None and (killed_by or time.monotonic() > deadline):
             seconds = stop_group(process.pid)
@@ -343,7 +365,8 @@ def prove_one(row, build):
     if returncode != 0 or len(verdicts) != 1 or verdicts[0][0] != "PASS":
         reason = verdicts[-1][1] if verdicts else "no verdict"
         return row, f"FAIL proof did not pass (exit {returncode}, {reason}, {seconds:.0f} CPU-s)"
-    return row, f"PASS proved equivalent, {verdicts[0][1]} ({seconds:.0f} CPU-s)"
+    reason = verdicts[0][1] if "proved equivalent" in verdicts[0][1] else f"proved equivalent, {verdicts[0][1]}"
+    return row, f"PASS {reason} ({seconds:.0f} CPU-s)"
 
 
 def run(args):
