@@ -20,7 +20,7 @@ if known_file.exists():
 passed = failed = known_failed = 0
 unexpected = []
 # Mutant rows by outcome. Only a kill or a passing proof is a pass.
-outcomes = {"killed": 0, "proved equivalent": 0, "waived": 0, "survived": 0, "does not build": 0, "other failure": 0}
+outcomes = {"killed": 0, "proved equivalent": 0, "waived": 0, "survived": 0, "does not build": 0, "other failures": 0}
 for target in targets:
     log = build / "logs" / f"{target}.log"
     lines = log.read_text(errors="replace").splitlines() if log.exists() else []
@@ -43,7 +43,7 @@ for target in targets:
             elif "survived" in reason:
                 outcome = "waived" if name in waived else "survived"
             else:
-                outcome = "other failure"
+                outcome = "other failures"
             outcomes[outcome] += 1
         if verdict == "PASS":
             passed += 1
