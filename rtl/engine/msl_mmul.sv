@@ -50,6 +50,7 @@ module msl_mmul #(
   typedef logic [BANK_BITS-1:0] bank_t;
 
   typedef msl_mmul_beat#(WORD_BITS, HALF, SLOT_ID_BITS, BANK_BITS, ACC_ROW_BITS)::beat_t beat_t;
+  typedef msl_mmul_slot#(WORD_BITS, SLOT_ID_BITS, BANK_BITS, ACC_ROW_BITS) slot_types;
 
   function automatic acc_row_t acc_base(input slot_t slot);
     return acc_row_t'(slot_base(int'(slot), SMALL_SLOTS, ACC_ROWS_SMALL, ACC_ROWS_LARGE));
@@ -59,132 +60,65 @@ module msl_mmul #(
     return acc_row_t'(slot_span(int'(slot), SMALL_SLOTS, ACC_ROWS_SMALL, ACC_ROWS_LARGE));
   endfunction
 
-  function automatic word_t word_of(input row_t row, input logic [2:0] index);
-    return row[index];
-  endfunction
-
-
   // ===========================================================================
   // SLOT CONTROL
   // ===========================================================================
-  slot_state_e       slot_state        [     SLOTS];
-  prep_state_e       slot_prep         [     SLOTS];
-  mul_cmd_t          slot_cmd          [     SLOTS];
-  logic        [6:0] slot_beats        [     SLOTS];
-  logic        [3:0] slot_rows         [     SLOTS];
-  logic        [6:0] slot_iter         [     SLOTS];
-  logic              slot_mod          [     SLOTS];
-  logic              slot_a_fwd        [     SLOTS];
-  logic              slot_b_fwd        [     SLOTS];
-  slot_t             slot_a_src        [     SLOTS];
-  slot_t             slot_b_src        [     SLOTS];
-  logic              slot_a_done       [     SLOTS];
-  logic              slot_b_done       [     SLOTS];
-  logic        [3:0] slot_a_rows       [     SLOTS];
-  logic        [3:0] slot_b_rows       [     SLOTS];
-  logic              slot_a0_ok        [     SLOTS];
-  logic              slot_b0_ok        [     SLOTS];
-  word_t             slot_b0           [     SLOTS];
-  logic              slot_b_guard      [     SLOTS];
-  logic              slot_a_guard      [     SLOTS];
-  word_t             slot_c            [     SLOTS];
-  word_t             slot_m            [     SLOTS];
-  word_t             slot_a            [     SLOTS];
-  logic              slot_pending      [     SLOTS];  // digit or m0 on its way, beat not picked
-  bank_t             slot_bank         [     SLOTS];
-  acc_row_t          slot_row          [     SLOTS];
-  logic              slot_drain        [     SLOTS];
-  logic        [3:0] slot_result       [     SLOTS];
+  slot_types::view_t              slot_view       [     SLOTS];
+  word_t                          slot_b0         [     SLOTS];
+  logic                           slot_b_guard    [     SLOTS];
+  logic                           slot_a_guard    [     SLOTS];
+  word_t                          slot_c          [     SLOTS];
+  word_t                          slot_m          [     SLOTS];
+  word_t                          slot_a          [     SLOTS];
 
-  row_t              cache_q           [CACHE_ROWS];
-  word_t             n_prime_q         [         2];
-  logic              clear_all;
-  logic              ldmod_busy_q;
-  logic              ldmod_entry_q;
-  words_t            ldmod_words_q;
+  row_t                           cache_q         [CACHE_ROWS];
+  word_t                          n_prime_q       [         2];
+  logic                           clear_all;
+  logic                           ldmod_busy_q;
+  logic                           ldmod_entry_q;
+  words_t                         ldmod_words_q;
 
-  mul_cmd_t          in_cmd;
-  logic              is_product;
-  logic              alloc_valid;
-  slot_t             alloc_slot;
-  logic              all_free;
-  logic              loader_busy;
-  logic              unit_quiet;
-  logic              accept;
-  logic              accept_product;
-  logic              accept_ldmod;
-  logic              match_a;
-  logic              match_b;
+  mul_cmd_t                       in_cmd;
+  logic                           is_product;
+  logic                           alloc_valid;
+  slot_t                          alloc_slot;
+  logic                           all_free;
+  logic                           loader_busy;
+  logic                           unit_quiet;
+  logic                           accept;
+  logic                           accept_product;
+  logic                           accept_ldmod;
+  logic                           load_rel_valid;
 
-  logic              arrive_write;
-  logic              arrive_a;
-  logic              arrive_b;
-  logic              arrive_n;
-  logic              arrive_np;
-  logic              arrive_guard_row;
-  word_t             arrive_guard_word;
-  logic        [1:0] arrive_target;
-  slot_t             arrive_slot;
-  logic        [3:0] arrive_row;
-  row_t              arrive_data;
+  slot_types::arrive_t            arrive;
+  row_t                           arrive_data;
 
-  logic              next_a;
-  logic              next_b;
-  logic              copy_read_en;
-  logic              copy_stream;
-  slot_t             copy_read_src;
-  logic        [3:0] copy_read_row;
-  logic              copy_read_ok;
-  slot_t             copy_dst;
-  slot_t             copy_src;
-  logic              copy_to_a;
-  logic              copy_to_b;
-  logic        [3:0] copy_row;
-  logic              copy_last;
-  logic              copy_guard_row;
-  logic              copy_guard_bit;
-  logic              copy_write;
-  row_t              copy_data;
+  slot_types::copy_read_t         copy_read;
+  logic                           copy_read_ok;
+  row_t                           copy_data;
+  slot_types::copy_t              copy;
 
-  logic              prep_pick;
-  slot_t             prep_slot;
-  logic              prep_modulus;
-  logic              prep_start;
-  logic              prep_done;
-  logic              prep_first;
-  slot_t             prep_done_slot;
-  logic              prep_done_modulus;
-  word_t             prep_done_a_word;
-  word_t             prep_product;
+  slot_types::pass_t              prep_pass;
+  slot_types::pass_done_t         prep_result;
+  logic                           prep_start;
+  slot_types::digit_start_t       quot_start;
+  slot_types::digit_t             quot_result;
+  word_t                          quotient;
+  slot_types::pick_t              pick;
 
-  logic              quot_trigger;
-  slot_t             quot_slot;
-  logic              quot_done;
-  slot_t             quot_done_slot;
-  word_t             quot_done_a_word;
-  word_t             quotient;
-
-  logic              pick_valid;
-  slot_t             pick_slot;
-  logic        [6:0] pick_beat;
-  logic              pick_last;
-  logic              pick_last_iter;
-  bank_t             frame_bank;
-  acc_row_t          frame_row;
-
-  logic        [1:0] res_row_valid;
-  slot_t             res_row_slot;
-  logic        [3:0] res_row_index     [         2];
-  row_t              res_row_data      [         2];
-  slot_t             view_slot;
-  word_t             view_words        [     2*ROW];
-  logic              res_done;
-  slot_t             res_done_slot;
-  logic              drain_pick;
-  slot_t             drain_pick_slot;
-  logic              drain_ready;
-  logic              drain_done;
-  slot_t             drain_done_slot;
+  logic                     [1:0] res_row_valid;
+  slot_t                          res_row_slot;
+  logic                     [3:0] res_row_index   [         2];
+  row_t                           res_row_data    [         2];
+  slot_t                          view_slot;
+  word_t                          view_words      [     2*ROW];
+  logic                           res_done;
+  slot_t                          res_done_slot;
+  logic                           drain_pick;
+  slot_t                          drain_pick_slot;
+  logic                           drain_ready;
+  logic                           drain_done;
+  slot_t                          drain_done_slot;
 
   msl_mmul_slots #(
       .WORD_BITS   (WORD_BITS),
@@ -196,91 +130,52 @@ module msl_mmul #(
       .ACC_ROW_BITS(ACC_ROW_BITS),
       .BANK_BITS   (BANK_BITS)
   ) u_slots (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .clear            (clear_all),
-      .in_cmd           (in_cmd),
-      .accept_product   (accept_product),
-      .alloc_valid      (alloc_valid),
-      .alloc_slot       (alloc_slot),
-      .all_free         (all_free),
-      .match_a          (match_a),
-      .match_b          (match_b),
-      .arrive_a         (arrive_a),
-      .arrive_b         (arrive_b),
-      .arrive_slot      (arrive_slot),
-      .arrive_row       (arrive_row),
-      .arrive_guard_row (arrive_guard_row),
-      .arrive_guard_bit (arrive_guard_word[0]),
-      .arrive_low_word  (arrive_data[0]),
-      .copy_write       (copy_write),
-      .copy_last        (copy_last),
-      .copy_dst         (copy_dst),
-      .copy_src         (copy_src),
-      .copy_to_a        (copy_to_a),
-      .copy_to_b        (copy_to_b),
-      .copy_row         (copy_row),
-      .copy_guard_row   (copy_guard_row),
-      .copy_guard_bit   (copy_guard_bit),
-      .copy_low_word    (copy_data[0]),
-      .prep_pick        (prep_pick),
-      .prep_slot        (prep_slot),
-      .prep_modulus     (prep_modulus),
-      .prep_done        (prep_done),
-      .prep_done_slot   (prep_done_slot),
-      .prep_done_modulus(prep_done_modulus),
-      .prep_done_a_word (prep_done_a_word),
-      .prep_product     (prep_product),
-      .quot_trigger     (quot_trigger),
-      .quot_slot        (quot_slot),
-      .quot_done        (quot_done),
-      .quot_done_slot   (quot_done_slot),
-      .quot_done_a_word (quot_done_a_word),
-      .quotient         (quotient),
-      .pick_valid       (pick_valid),
-      .pick_slot        (pick_slot),
-      .pick_beat        (pick_beat),
-      .pick_last        (pick_last),
-      .pick_last_iter   (pick_last_iter),
-      .frame_bank       (frame_bank),
-      .frame_row        (frame_row),
-      .res_row_valid    (res_row_valid),
-      .res_row_slot     (res_row_slot),
-      .res_done         (res_done),
-      .res_done_slot    (res_done_slot),
-      .drain_pick       (drain_pick),
-      .drain_ready      (drain_ready),
-      .drain_pick_slot  (drain_pick_slot),
-      .drain_done       (drain_done),
-      .drain_done_slot  (drain_done_slot),
-      .slot_state       (slot_state),
-      .slot_prep        (slot_prep),
-      .slot_cmd         (slot_cmd),
-      .slot_beats       (slot_beats),
-      .slot_rows        (slot_rows),
-      .slot_iter        (slot_iter),
-      .slot_mod         (slot_mod),
-      .slot_a_fwd       (slot_a_fwd),
-      .slot_b_fwd       (slot_b_fwd),
-      .slot_a_src       (slot_a_src),
-      .slot_b_src       (slot_b_src),
-      .slot_a_done      (slot_a_done),
-      .slot_b_done      (slot_b_done),
-      .slot_a_rows      (slot_a_rows),
-      .slot_b_rows      (slot_b_rows),
-      .slot_a0_ok       (slot_a0_ok),
-      .slot_b0_ok       (slot_b0_ok),
-      .slot_b0          (slot_b0),
-      .slot_b_guard     (slot_b_guard),
-      .slot_a_guard     (slot_a_guard),
-      .slot_c           (slot_c),
-      .slot_m           (slot_m),
-      .slot_a           (slot_a),
-      .slot_pending     (slot_pending),
-      .slot_bank        (slot_bank),
-      .slot_row         (slot_row),
-      .slot_drain       (slot_drain),
-      .slot_result      (slot_result)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (clear_all),
+      .in_cmd         (in_cmd),
+      .accept_product (accept_product),
+      .alloc_valid    (alloc_valid),
+      .alloc_slot     (alloc_slot),
+      .all_free       (all_free),
+      .accept_ldmod   (accept_ldmod),
+      .ldmod_words    (ldmod_words_q),
+      .rd_req         (ram.rd_req),
+      .rd_addr        (ram.rd_addr),
+      .rd_mask        (ram.rd_mask),
+      .rd_gnt         (ram.rd_gnt),
+      .rd_data        (ram.rd_data),
+      .rel_valid      (load_rel_valid),
+      .rel_tag        (cmd.rel_tag),
+      .loader_busy    (loader_busy),
+      .arrive         (arrive),
+      .arrive_data    (arrive_data),
+      .copy_read      (copy_read),
+      .copy_read_ok   (copy_read_ok),
+      .copy_data      (copy_data),
+      .copy           (copy),
+      .prep_pass      (prep_pass),
+      .prep_result    (prep_result),
+      .quot_start     (quot_start),
+      .quot_result    (quot_result),
+      .pick           (pick),
+      .res_row_valid  (res_row_valid),
+      .res_row_slot   (res_row_slot),
+      .res_row_index  (res_row_index),
+      .res_done       (res_done),
+      .res_done_slot  (res_done_slot),
+      .drain_pick     (drain_pick),
+      .drain_ready    (drain_ready),
+      .drain_pick_slot(drain_pick_slot),
+      .drain_done     (drain_done),
+      .drain_done_slot(drain_done_slot),
+      .slot_view      (slot_view),
+      .slot_b0        (slot_b0),
+      .slot_b_guard   (slot_b_guard),
+      .slot_a_guard   (slot_a_guard),
+      .slot_c         (slot_c),
+      .slot_m         (slot_m),
+      .slot_a         (slot_a)
   );
 
   // ===========================================================================
@@ -296,124 +191,16 @@ module msl_mmul #(
   assign clear_all = abort || (accept && (in_cmd.op == MUL_CLEAR));
 
   // ===========================================================================
-  // LOADS
-  // ===========================================================================
-  logic load_rel_valid;
-  tag_t load_rel_tag;
-  logic load_next_write;
-  logic [1:0] load_next_target;
-
-  msl_mmul_load #(
-      .SLOT_ID_BITS(SLOT_ID_BITS),
-      .DEPTH       (SLOTS + 1)
-  ) u_load (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .clear        (clear_all),
-      .push_valid   (accept_product || accept_ldmod),
-      .push_modulus (accept_ldmod),
-      .push_slot    (alloc_slot),
-      .push_src_a   (in_cmd.src_a),
-      .push_src_b   (in_cmd.src_b),
-      .push_words   (in_cmd.words),
-      .push_need_a  (accept_ldmod || !match_a),
-      .push_need_b  (accept_ldmod || !match_b),
-      .push_tag     (in_cmd.tag),
-      .rd_req       (ram.rd_req),
-      .rd_addr      (ram.rd_addr),
-      .rd_mask      (ram.rd_mask),
-      .rd_gnt       (ram.rd_gnt),
-      .arrive_write (arrive_write),
-      .arrive_target(arrive_target),
-      .arrive_slot  (arrive_slot),
-      .arrive_row   (arrive_row),
-      .next_write   (load_next_write),
-      .next_target  (load_next_target),
-      .rel_valid    (load_rel_valid),
-      .rel_tag      (load_rel_tag),
-      .busy         (loader_busy)
-  );
-
-  // words past the value are stored as zero
-  words_t arrive_words;
-
-  always_comb begin
-    logic [6:0] limit;
-    arrive_words = (arrive_target == TARGET_N) ? ldmod_words_q : slot_cmd[arrive_slot].words;
-    limit = (arrive_target == TARGET_N) ? arrive_words : arrive_words + 7'd1;
-    for (int unsigned lane = 0; lane < ROW; lane++) begin
-      arrive_data[lane] = ({arrive_row, 3'(lane)} < limit) ? ram.rd_data[lane] : '0;
-    end
-    arrive_a = arrive_write && (arrive_target == TARGET_A);
-    arrive_b = arrive_write && (arrive_target == TARGET_B);
-    arrive_n = arrive_write && (arrive_target == TARGET_N);
-    arrive_np = arrive_write && (arrive_target == TARGET_NP);
-    next_a = load_next_write && (load_next_target == TARGET_A);
-    next_b = load_next_write && (load_next_target == TARGET_B);
-    arrive_guard_row = (arrive_row == arrive_words[6:3]);
-    arrive_guard_word = word_of(arrive_data, arrive_words[2:0]);
-  end
-
-  // ===========================================================================
-  // FORWARDED OPERAND COPIES
-  // ===========================================================================
-  msl_mmul_copy #(
-      .WORD_BITS   (WORD_BITS),
-      .SLOTS       (SLOTS),
-      .SLOT_ID_BITS(SLOT_ID_BITS)
-  ) u_copy (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .clear        (clear_all),
-      .slot_state   (slot_state),
-      .slot_cmd     (slot_cmd),
-      .slot_rows    (slot_rows),
-      .slot_a_fwd   (slot_a_fwd),
-      .slot_b_fwd   (slot_b_fwd),
-      .slot_a_src   (slot_a_src),
-      .slot_b_src   (slot_b_src),
-      .slot_a_done  (slot_a_done),
-      .slot_b_done  (slot_b_done),
-      .slot_result  (slot_result),
-      .next_a       (next_a),
-      .next_b       (next_b),
-      .res_row_valid(res_row_valid),
-      .res_row_slot (res_row_slot),
-      .res_row_index(res_row_index),
-      .read_en      (copy_read_en),
-      .stream       (copy_stream),
-      .read_src     (copy_read_src),
-      .read_row     (copy_read_row),
-      .read_ok      (copy_read_ok),
-      .read_data    (copy_data),
-      .dst          (copy_dst),
-      .src          (copy_src),
-      .to_a         (copy_to_a),
-      .to_b         (copy_to_b),
-      .row          (copy_row),
-      .last         (copy_last),
-      .guard_row    (copy_guard_row),
-      .guard_bit    (copy_guard_bit),
-      .write        (copy_write)
-  );
-
-  // ===========================================================================
   // OPERAND AND RESULT ROWS
   // ===========================================================================
-  logic        quot_read_en;
-  slot_t       quot_read_slot;
-  logic  [6:0] quot_read_index;
-  word_t       quot_a_word;
-  word_t       a_low            [SLOTS];
-  logic        drain_read_en;
-  slot_t       drain_read_slot;
-  logic  [3:0] drain_read_row;
-  row_t        drain_read_data;
-  logic        b_read_en;
-  slot_t       b_read_slot;
-  logic  [3:0] b_read_row;
-  row_t        b_read_data;
-  logic        store_scrub_busy;
+  slot_types::word_read_t quot_read;
+  word_t                  quot_a_word;
+  word_t                  a_low            [SLOTS];
+  slot_types::row_read_t  drain_read;
+  row_t                   drain_read_data;
+  slot_types::row_read_t  b_read;
+  row_t                   b_read_data;
+  logic                   store_scrub_busy;
 
   msl_mmul_store #(
       .WORD_BITS   (WORD_BITS),
@@ -428,38 +215,22 @@ module msl_mmul #(
       .clear          (clear_all),
       .invalidate     (accept_product),
       .invalidate_slot(alloc_slot),
-      .arrive_a       (arrive_a),
-      .arrive_b       (arrive_b),
-      .arrive_slot    (arrive_slot),
-      .arrive_row     (arrive_row),
+      .arrive         (arrive),
       .arrive_data    (arrive_data),
-      .copy_read_en   (copy_read_en),
-      .copy_stream    (copy_stream),
-      .copy_read_src  (copy_read_src),
-      .copy_read_row  (copy_read_row),
+      .copy_read      (copy_read),
       .copy_read_ok   (copy_read_ok),
       .copy_data      (copy_data),
-      .copy_write     (copy_write),
-      .copy_to_a      (copy_to_a),
-      .copy_to_b      (copy_to_b),
-      .copy_dst       (copy_dst),
-      .copy_row       (copy_row),
+      .copy           (copy),
       .res_row_valid  (res_row_valid),
       .res_row_slot   (res_row_slot),
       .res_row_index  (res_row_index),
       .res_row_data   (res_row_data),
-      .quot_read_en   (quot_read_en),
-      .quot_read_slot (quot_read_slot),
-      .quot_read_index(quot_read_index),
+      .quot_read      (quot_read),
       .quot_word      (quot_a_word),
       .a_low          (a_low),
-      .drain_read_en  (drain_read_en),
-      .drain_slot     (drain_read_slot),
-      .drain_row      (drain_read_row),
+      .drain_read     (drain_read),
       .drain_data     (drain_read_data),
-      .b_read_en      (b_read_en),
-      .b_read_slot    (b_read_slot),
-      .b_read_row     (b_read_row),
+      .b_read         (b_read),
       .b_read_data    (b_read_data),
       .scrub_busy     (store_scrub_busy)
   );
@@ -479,32 +250,23 @@ module msl_mmul #(
   acc_t      win_carry [WINDOW];
 
   quot_tag_t quot_tag_q[     2];
-  word_t     t0_terms  [     5];
-  word_t     t0_pair   [     2];
+  word_t     t0_sum;
+  word_t     t0_carry;
   word_t     a_times_c;
   word_t     a_word_q;
 
-  assign quot_trigger = win_valid && win_info.quot_trigger;
-  assign quot_slot = win_info.slot;
+  assign quot_start = '{valid: win_valid && win_info.quot_trigger, slot: win_info.slot};
 
-  // t_0 of the next frame: word 1 of this one plus the carry out of word 0
-  always_comb begin
-    logic below;
-    below = !win_info.quot_word;
-    t0_terms[0] = win_sum[2-below][WORD_BITS-1:0];
-    t0_terms[1] = win_carry[2-below][WORD_BITS-1:0];
-    t0_terms[2] = word_t'(win_sum[1-below][ACC_BITS-1:WORD_BITS]);
-    t0_terms[3] = word_t'(win_carry[1-below][ACC_BITS-1:WORD_BITS]);
-    t0_terms[4] = word_t'(win_sum[1-below][WORD_BITS-1:0] != '0);
-  end
-
-  msl_mmul_csa #(
-      .WIDTH  (WORD_BITS),
-      .INPUTS (5),
-      .OUTPUTS(2)
-  ) u_t0_tree (
-      .in_terms (t0_terms),
-      .out_terms(t0_pair)
+  msl_mmul_t0 #(
+      .WORD_BITS(WORD_BITS),
+      .ACC_BITS (ACC_BITS),
+      .WORDS    (WINDOW)
+  ) u_t0 (
+      .win_sum  (win_sum),
+      .win_carry(win_carry),
+      .below    (!win_info.quot_word),
+      .t0_sum   (t0_sum),
+      .t0_carry (t0_carry)
   );
 
   msl_mmul_quot #(
@@ -513,9 +275,9 @@ module msl_mmul #(
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear_all),
-      .t0_sum   (t0_pair[0]),
-      .t0_carry (t0_pair[1]),
-      .n_prime  (n_prime_q[slot_mod[quot_slot]]),
+      .t0_sum   (t0_sum),
+      .t0_carry (t0_carry),
+      .n_prime  (n_prime_q[slot_view[quot_start.slot].mod]),
       .a_times_c(a_times_c),
       .quotient (quotient)
   );
@@ -525,14 +287,17 @@ module msl_mmul #(
       quot_tag_q[0] <= '0;
       quot_tag_q[1] <= '0;
     end else begin
-      quot_tag_q[0] <= '{valid: quot_trigger, slot: quot_slot, a_word: a_word_q};
+      quot_tag_q[0] <= '{valid: quot_start.valid, slot: quot_start.slot, a_word: a_word_q};
       quot_tag_q[1] <= quot_tag_q[0];
     end
   end
 
-  assign quot_done = quot_tag_q[1].valid;
-  assign quot_done_slot = quot_tag_q[1].slot;
-  assign quot_done_a_word = quot_tag_q[1].a_word;
+  assign quot_result = '{
+          valid: quot_tag_q[1].valid,
+          slot: quot_tag_q[1].slot,
+          a_word: quot_tag_q[1].a_word,
+          digit: quotient
+      };
 
   // ===========================================================================
   // WORD 0 AHEAD OF THE RESOLVE PIPE
@@ -569,38 +334,24 @@ module msl_mmul #(
   msl_mmul_prep #(
       .WORD_BITS   (WORD_BITS),
       .SLOTS       (SLOTS),
-      .SLOT_ID_BITS(SLOT_ID_BITS)
+      .SLOT_ID_BITS(SLOT_ID_BITS),
+      .BANK_BITS   (BANK_BITS),
+      .ACC_ROW_BITS(ACC_ROW_BITS)
   ) u_prep (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (clear_all),
-      .slot_state  (slot_state),
-      .slot_prep   (slot_prep),
-      .slot_mod    (slot_mod),
-      .slot_a_fwd  (slot_a_fwd),
-      .slot_b_fwd  (slot_b_fwd),
-      .slot_a_src  (slot_a_src),
-      .slot_b_src  (slot_b_src),
-      .slot_a0_ok  (slot_a0_ok),
-      .slot_b0_ok  (slot_b0_ok),
-      .slot_b0     (slot_b0),
-      .slot_c      (slot_c),
-      .n_prime     (n_prime_q),
-      .slot_result (slot_result),
-      .a_low       (a_low),
-      .head_valid  (head_valid),
-      .head_slot   (head_slot),
-      .head_word   (head_word),
-      .pick        (prep_pick),
-      .pick_slot   (prep_slot),
-      .pick_modulus(prep_modulus),
-      .pick_start  (prep_start),
-      .done        (prep_done),
-      .done_first  (prep_first),
-      .done_slot   (prep_done_slot),
-      .done_modulus(prep_done_modulus),
-      .done_a_word (prep_done_a_word),
-      .product     (prep_product)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear_all),
+      .slot_view (slot_view),
+      .slot_b0   (slot_b0),
+      .slot_c    (slot_c),
+      .n_prime   (n_prime_q),
+      .a_low     (a_low),
+      .head_valid(head_valid),
+      .head_slot (head_slot),
+      .head_word (head_word),
+      .pass      (prep_pass),
+      .pass_start(prep_start),
+      .result    (prep_result)
   );
 
   // ===========================================================================
@@ -622,71 +373,33 @@ module msl_mmul #(
       .ROWS_LARGE  (ACC_ROWS_LARGE),
       .CACHE_ROWS  (CACHE_ROWS)
   ) u_issue (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .clear           (clear_all),
-      .slot_state      (slot_state),
-      .slot_cmd        (slot_cmd),
-      .slot_beats      (slot_beats),
-      .slot_rows       (slot_rows),
-      .slot_iter       (slot_iter),
-      .slot_mod        (slot_mod),
-      .slot_a_done     (slot_a_done),
-      .slot_b_done     (slot_b_done),
-      .slot_a_rows     (slot_a_rows),
-      .slot_b_rows     (slot_b_rows),
-      .slot_b_guard    (slot_b_guard),
-      .slot_a_fwd      (slot_a_fwd),
-      .slot_a_src      (slot_a_src),
-      .slot_b_src      (slot_b_src),
-      .slot_a_guard    (slot_a_guard),
-      .slot_m          (slot_m),
-      .slot_a          (slot_a),
-      .slot_pending    (slot_pending),
-      .slot_bank       (slot_bank),
-      .slot_row        (slot_row),
-      .arrive_a        (arrive_a),
-      .arrive_b        (arrive_b),
-      .arrive_slot     (arrive_slot),
-      .copy_write      (copy_write),
-      .copy_last       (copy_last),
-      .copy_dst        (copy_dst),
-      .copy_to_a       (copy_to_a),
-      .copy_to_b       (copy_to_b),
-      .quot_trigger    (quot_trigger),
-      .quot_slot       (quot_slot),
-      .prep_pick       (prep_pick),
-      .prep_slot       (prep_slot),
-      .prep_modulus    (prep_modulus),
-      .prep_start      (prep_start),
-      .quot_digit      (quot_done),
-      .quot_done_slot  (quot_done_slot),
-      .quot_done_a_word(quot_done_a_word),
-      .quotient        (quotient),
-      .prep_first      (prep_first),
-      .prep_done_slot  (prep_done_slot),
-      .prep_done_a_word(prep_done_a_word),
-      .prep_product    (prep_product),
-      .b_read_en       (b_read_en),
-      .b_read_slot     (b_read_slot),
-      .b_read_row      (b_read_row),
-      .b_read_data     (b_read_data),
-      .cache_rows      (cache_q),
-      .view_words      (view_words),
-      .res_row_valid   (res_row_valid),
-      .res_row_slot    (res_row_slot),
-      .res_row_index   (res_row_index),
-      .res_row_data    (res_row_data),
-      .pick_valid      (pick_valid),
-      .pick_slot       (pick_slot),
-      .pick_beat       (pick_beat),
-      .pick_last       (pick_last),
-      .pick_last_iter  (pick_last_iter),
-      .frame_bank      (frame_bank),
-      .frame_row       (frame_row),
-      .issue_a         (issue_a),
-      .issue_m         (issue_m),
-      .issue_info      (issue_info)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear_all),
+      .slot_view    (slot_view),
+      .slot_b_guard (slot_b_guard),
+      .slot_a_guard (slot_a_guard),
+      .slot_m       (slot_m),
+      .slot_a       (slot_a),
+      .arrive       (arrive),
+      .copy         (copy),
+      .quot_start   (quot_start),
+      .prep_pass    (prep_pass),
+      .prep_start   (prep_start),
+      .quot_result  (quot_result),
+      .prep_result  (prep_result),
+      .b_read       (b_read),
+      .b_read_data  (b_read_data),
+      .cache_rows   (cache_q),
+      .view_words   (view_words),
+      .res_row_valid(res_row_valid),
+      .res_row_slot (res_row_slot),
+      .res_row_index(res_row_index),
+      .res_row_data (res_row_data),
+      .pick         (pick),
+      .issue_a      (issue_a),
+      .issue_m      (issue_m),
+      .issue_info   (issue_info)
   );
 
   // ===========================================================================
@@ -741,9 +454,11 @@ module msl_mmul #(
     assign a_next_word = quot_a_word;
   end
 
-  assign quot_read_en    = beat_q[1].valid && beat_q[1].quot_trigger;
-  assign quot_read_slot  = beat_q[1].slot;
-  assign quot_read_index = beat_q[1].iter + 7'd1;
+  assign quot_read = '{
+          en: beat_q[1].valid && beat_q[1].quot_trigger,
+          slot: beat_q[1].slot,
+          index: beat_q[1].iter + 7'd1
+      };
 
   // A * C AHEAD OF THE QUOTIENT PATH
   // a_{i+1} * c is formed from the accumulate stage on, so the quotient path's last stage adds
@@ -865,24 +580,6 @@ module msl_mmul #(
   logic drain_fwd_valid;
   logic drain_wb_valid;
 
-  always_comb begin
-    drain_pick = 1'b0;
-    drain_pick_slot = '0;
-    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-      if ((slot_state[slot] == SLOT_DONE) && !slot_drain[slot]) begin
-        drain_pick = 1'b1;
-        drain_pick_slot = slot_t'(slot);
-      end
-    end
-
-    // A product is taken in the cycle its last row is resolved when none waits, so the drain's
-    // read of its first row costs no cycle.
-    if (!drain_pick && res_done) begin
-      drain_pick = 1'b1;
-      drain_pick_slot = res_done_slot;
-    end
-  end
-
   msl_mmul_drain #(
       .WORD_BITS(WORD_BITS),
       .SLOT_ID_BITS(SLOT_ID_BITS)
@@ -893,10 +590,10 @@ module msl_mmul #(
       .start_valid(drain_pick),
       .start_ready(drain_ready),
       .start_slot (drain_pick_slot),
-      .start_cmd  (slot_cmd[drain_pick_slot]),
-      .read_en    (drain_read_en),
-      .read_slot  (drain_read_slot),
-      .read_row   (drain_read_row),
+      .start_cmd  (slot_view[drain_pick_slot].cmd),
+      .read_en    (drain_read.en),
+      .read_slot  (drain_read.slot),
+      .read_row   (drain_read.row),
       .read_data  (drain_read_data),
       .wr_req     (drain_wr_req),
       .wr_addr    (ram.wr_addr),
@@ -919,7 +616,6 @@ module msl_mmul #(
   assign fwd.valid = drain_fwd_valid && !abort;
   assign cmd.wb_valid = drain_wb_valid && !abort;
   assign cmd.rel_valid = load_rel_valid && !abort;
-  assign cmd.rel_tag = load_rel_tag;
   assign cmd.flag_valid = 1'b0;
   assign cmd.flag = 1'b0;
 
@@ -948,8 +644,8 @@ module msl_mmul #(
           end
         end
       end
-      if (arrive_n) cache_q[ldmod_row_base+3'(arrive_row)] <= arrive_data;
-      if (arrive_np) begin
+      if (arrive.n) cache_q[ldmod_row_base+3'(arrive.row)] <= arrive_data;
+      if (arrive.np) begin
         n_prime_q[ldmod_entry_q] <= arrive_data[0];
         ldmod_busy_q <= 1'b0;
       end
@@ -969,10 +665,25 @@ module msl_mmul #(
 
   assign idle = all_free && !loader_busy && !ldmod_busy_q;
 
-  // slot states as plain codes for the bound checker
-  logic [2:0] slot_state_bits[SLOTS];
+  // The testbench reads the picked pass by this name.
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_t prep_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign prep_slot = prep_pass.slot;
+
+  // SLOT FIELDS FOR THE BOUND CHECKER
+  logic     [2:0] slot_state_bits[SLOTS];
+  mul_cmd_t       slot_cmd       [SLOTS];
+  logic           slot_mod       [SLOTS];
+  slot_t          slot_b_src     [SLOTS];
+
   always_comb begin
-    for (int unsigned slot = 0; slot < SLOTS; slot++) slot_state_bits[slot] = slot_state[slot];
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      slot_state_bits[slot] = slot_view[slot].state;
+      slot_cmd[slot] = slot_view[slot].cmd;
+      slot_mod[slot] = slot_view[slot].mod;
+      slot_b_src[slot] = slot_view[slot].b_src;
+    end
   end
 
 endmodule

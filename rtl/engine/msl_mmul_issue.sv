@@ -17,60 +17,30 @@ module msl_mmul_issue
     input logic rst_n,
     input logic clear,
 
-    input msl_mmul_pkg::slot_state_e                    slot_state  [SMALL_SLOTS+LARGE_SLOTS],
-    input msl_pkg::mul_cmd_t                            slot_cmd    [SMALL_SLOTS+LARGE_SLOTS],
-    input logic                      [             6:0] slot_beats  [SMALL_SLOTS+LARGE_SLOTS],
-    input logic                      [             3:0] slot_rows   [SMALL_SLOTS+LARGE_SLOTS],
-    input logic                      [             6:0] slot_iter   [SMALL_SLOTS+LARGE_SLOTS],
-    input logic                                         slot_mod    [SMALL_SLOTS+LARGE_SLOTS],
-    input logic                                         slot_a_done [SMALL_SLOTS+LARGE_SLOTS],
-    input logic                                         slot_b_done [SMALL_SLOTS+LARGE_SLOTS],
-    input logic                      [             3:0] slot_a_rows [SMALL_SLOTS+LARGE_SLOTS],
-    input logic                      [             3:0] slot_b_rows [SMALL_SLOTS+LARGE_SLOTS],
-    input logic                                         slot_b_guard[SMALL_SLOTS+LARGE_SLOTS],
-    input logic                                         slot_a_fwd  [SMALL_SLOTS+LARGE_SLOTS],
-    input logic                      [SLOT_ID_BITS-1:0] slot_a_src  [SMALL_SLOTS+LARGE_SLOTS],
-    input logic                      [SLOT_ID_BITS-1:0] slot_b_src  [SMALL_SLOTS+LARGE_SLOTS],
-    input logic                                         slot_a_guard[SMALL_SLOTS+LARGE_SLOTS],
-    input logic                      [   WORD_BITS-1:0] slot_m      [SMALL_SLOTS+LARGE_SLOTS],
-    input logic                      [   WORD_BITS-1:0] slot_a      [SMALL_SLOTS+LARGE_SLOTS],
-    input logic                                         slot_pending[SMALL_SLOTS+LARGE_SLOTS],
-    input logic                      [   BANK_BITS-1:0] slot_bank   [SMALL_SLOTS+LARGE_SLOTS],
-    input logic                      [ACC_ROW_BITS-1:0] slot_row    [SMALL_SLOTS+LARGE_SLOTS],
+    input msl_mmul_slot#(WORD_BITS, SLOT_ID_BITS, BANK_BITS, ACC_ROW_BITS)::view_t slot_view[SMALL_SLOTS+LARGE_SLOTS],
+    input logic slot_b_guard[SMALL_SLOTS+LARGE_SLOTS],
+    input logic slot_a_guard[SMALL_SLOTS+LARGE_SLOTS],
+    input logic [WORD_BITS-1:0] slot_m[SMALL_SLOTS+LARGE_SLOTS],
+    input logic [WORD_BITS-1:0] slot_a[SMALL_SLOTS+LARGE_SLOTS],
 
     // last operand rows written at the pick edge
-    input logic                    arrive_a,
-    input logic                    arrive_b,
-    input logic [SLOT_ID_BITS-1:0] arrive_slot,
-    input logic                    copy_write,
-    input logic                    copy_last,
-    input logic [SLOT_ID_BITS-1:0] copy_dst,
-    input logic                    copy_to_a,
-    input logic                    copy_to_b,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input msl_mmul_slot#(WORD_BITS, SLOT_ID_BITS, BANK_BITS, ACC_ROW_BITS)::arrive_t arrive,
+    input msl_mmul_slot#(WORD_BITS, SLOT_ID_BITS, BANK_BITS, ACC_ROW_BITS)::copy_t   copy,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    // digits starting now, which make their slot a candidate
-    input logic                    quot_trigger,
-    input logic [SLOT_ID_BITS-1:0] quot_slot,
-    input logic                    prep_pick,
-    input logic [SLOT_ID_BITS-1:0] prep_slot,
-    input logic                    prep_modulus,
-    input logic                    prep_start,    // beat 0 of this slot goes now, B from the pipe
+    // digits and passes starting now, which make their slot a candidate
+    input msl_mmul_slot#(WORD_BITS, SLOT_ID_BITS, BANK_BITS, ACC_ROW_BITS)::digit_start_t quot_start,
+    input msl_mmul_slot#(WORD_BITS, SLOT_ID_BITS, BANK_BITS, ACC_ROW_BITS)::pass_t prep_pass,
+    input logic prep_start,  // beat 0 of this slot goes now, B from the pipe
 
     // digits leaving their multipliers at the select stage
-    input logic                    quot_digit,
-    input logic [SLOT_ID_BITS-1:0] quot_done_slot,
-    input logic [   WORD_BITS-1:0] quot_done_a_word,
-    input logic [   WORD_BITS-1:0] quotient,
-    input logic                    prep_first,
-    input logic [SLOT_ID_BITS-1:0] prep_done_slot,
-    input logic [   WORD_BITS-1:0] prep_done_a_word,
-    input logic [   WORD_BITS-1:0] prep_product,
+    input msl_mmul_slot#(WORD_BITS, SLOT_ID_BITS, BANK_BITS, ACC_ROW_BITS)::digit_t quot_result,
+    input msl_mmul_slot#(WORD_BITS, SLOT_ID_BITS, BANK_BITS, ACC_ROW_BITS)::pass_done_t prep_result,
 
     // B store read, data in the next cycle
-    output logic                                         b_read_en,
-    output logic [      SLOT_ID_BITS-1:0]                b_read_slot,
-    output logic [                   3:0]                b_read_row,
-    input  logic [msl_pkg::CTX_BANKS-1:0][WORD_BITS-1:0] b_read_data,
+    output msl_mmul_slot#(WORD_BITS, SLOT_ID_BITS, BANK_BITS, ACC_ROW_BITS)::row_read_t b_read,
+    input logic [msl_pkg::CTX_BANKS-1:0][WORD_BITS-1:0] b_read_data,
 
     input logic [msl_pkg::CTX_BANKS-1:0][WORD_BITS-1:0] cache_rows[CACHE_ROWS],
 
@@ -82,13 +52,7 @@ module msl_mmul_issue
     input logic [msl_pkg::CTX_BANKS-1:0][WORD_BITS-1:0] res_row_data [                   2],
 
     // slot bookkeeping of the pick
-    output logic                    pick_valid,
-    output logic [SLOT_ID_BITS-1:0] pick_slot,
-    output logic [             6:0] pick_beat,
-    output logic                    pick_last,
-    output logic                    pick_last_iter,
-    output logic [   BANK_BITS-1:0] frame_bank,
-    output logic [ACC_ROW_BITS-1:0] frame_row,
+    output msl_mmul_slot#(WORD_BITS, SLOT_ID_BITS, BANK_BITS, ACC_ROW_BITS)::pick_t pick,
 
     // lane operands of the beat at the select stage
     output logic [WORD_BITS-1:0] issue_a,
@@ -175,20 +139,20 @@ module msl_mmul_issue
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       logic last_copy;
-      last_copy = copy_write && copy_last && (copy_dst == slot_t'(slot));
-      rows_in[slot][0] = slot_a_done[slot] || (last_copy && copy_to_a)
-          || (arrive_a && (arrive_slot == slot_t'(slot)) && (slot_a_rows[slot] + 4'd1 == slot_rows[slot]));
-      rows_in[slot][1] = slot_b_done[slot] || (last_copy && copy_to_b)
-          || (arrive_b && (arrive_slot == slot_t'(slot)) && (slot_b_rows[slot] + 4'd1 == slot_rows[slot]));
+      last_copy = copy.write && copy.last && (copy.dst == slot_t'(slot));
+      rows_in[slot][0] = slot_view[slot].a_done || (last_copy && copy.to_a)
+          || (arrive.a && (arrive.slot == slot_t'(slot)) && (slot_view[slot].a_rows + 4'd1 == slot_view[slot].rows));
+      rows_in[slot][1] = slot_view[slot].b_done || (last_copy && copy.to_b)
+          || (arrive.b && (arrive.slot == slot_t'(slot)) && (slot_view[slot].b_rows + 4'd1 == slot_view[slot].rows));
     end
   end
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       logic due;
-      due = slot_pending[slot] || (quot_trigger && (quot_slot == slot_t'(slot)))
-          || (prep_pick && !prep_modulus && (prep_slot == slot_t'(slot)));
-      candidate[slot] = due && ((slot_state[slot] == SLOT_RUN) || (slot_state[slot] == SLOT_LOAD))
+      due = slot_view[slot].pending || (quot_start.valid && (quot_start.slot == slot_t'(slot)))
+          || (prep_pass.valid && !prep_pass.modulus && (prep_pass.slot == slot_t'(slot)));
+      candidate[slot] = due && ((slot_view[slot].state == SLOT_RUN) || (slot_view[slot].state == SLOT_LOAD))
           && rows_in[slot][0] && rows_in[slot][1];
     end
 
@@ -198,7 +162,7 @@ module msl_mmul_issue
       offers[LEAVES+leaf] = '0;
       if (leaf < SLOTS) begin
         offers[LEAVES+leaf].rank.valid = candidate[leaf];
-        offers[LEAVES+leaf].rank.iter = slot_iter[leaf];
+        offers[LEAVES+leaf].rank.iter = slot_view[leaf].iter;
         offers[LEAVES+leaf].rank.after = (slot_t'(leaf) > rr_q) ?
             slot_t'(int'(leaf) - int'(rr_q) - 1) : slot_t'(int'(leaf) + SLOTS - int'(rr_q) - 1);
         offers[LEAVES+leaf].slot = slot_t'(leaf);
@@ -234,34 +198,34 @@ module msl_mmul_issue
       end
     end else begin
       // a start goes before the ranked candidates, since its B words leave the pipe on time
-      pick_new = prep_start ? prep_slot : pick_choice;
+      pick_new = prep_start ? prep_pass.slot : pick_choice;
       pick_stage.valid = pick_found || prep_start;
       pick_stage.stream = prep_start;
       pick_stage.slot = pick_new;
       pick_stage.beat = '0;
-      pick_stage.iter = slot_iter[pick_new];
-      pick_stage.last_iter = (slot_iter[pick_new] == slot_cmd[pick_new].words - 7'd1);
-      pick_stage.bank = slot_bank[pick_new];
-      pick_stage.row = slot_row[pick_new];
+      pick_stage.iter = slot_view[pick_new].iter;
+      pick_stage.last_iter = (slot_view[pick_new].iter == slot_view[pick_new].cmd.words - 7'd1);
+      pick_stage.bank = slot_view[pick_new].bank;
+      pick_stage.row = slot_view[pick_new].row;
       pick_rows = acc_span(pick_new);
     end
-    pick_stage.last = (pick_stage.beat == slot_beats[pick_stage.slot] - 7'd1);
+    pick_stage.last = (pick_stage.beat == slot_view[pick_stage.slot].beats - 7'd1);
 
     // window base of the following iteration
-    frame_bank = slot_bank[pick_stage.slot] + bank_t'(1);
-    frame_row = slot_row[pick_stage.slot];
-    if (frame_bank >= bank_t'(WINDOW)) begin
-      frame_bank = '0;
-      frame_row  = frame_row + acc_row_t'(1);
-      if (frame_row >= pick_rows) frame_row = '0;
+    pick.bank = slot_view[pick_stage.slot].bank + bank_t'(1);
+    pick.row = slot_view[pick_stage.slot].row;
+    if (pick.bank >= bank_t'(WINDOW)) begin
+      pick.bank = '0;
+      pick.row  = pick.row + acc_row_t'(1);
+      if (pick.row >= pick_rows) pick.row = '0;
     end
   end
 
-  assign pick_valid     = pick_stage.valid;
-  assign pick_slot      = pick_stage.slot;
-  assign pick_beat      = pick_stage.beat;
-  assign pick_last      = pick_stage.last;
-  assign pick_last_iter = pick_stage.last_iter;
+  assign pick.valid     = pick_stage.valid;
+  assign pick.slot      = pick_stage.slot;
+  assign pick.beat      = pick_stage.beat;
+  assign pick.last      = pick_stage.last;
+  assign pick.last_iter = pick_stage.last_iter;
 
   // ===========================================================================
   // ADDRESS
@@ -273,13 +237,14 @@ module msl_mmul_issue
 
   always_comb begin
     address_offset = address_q.beat << HALF_SHIFT;
-    address_cache_offset = address_offset[5:0] + {slot_mod[address_q.slot], 5'd0};
-    if (slot_cmd[address_q.slot].words > words_t'(32)) address_cache_offset = address_offset[5:0];
+    address_cache_offset = address_offset[5:0] + {slot_view[address_q.slot].mod, 5'd0};
+    if (slot_view[address_q.slot].cmd.words > words_t'(32))
+      address_cache_offset = address_offset[5:0];
   end
 
-  assign b_read_en   = address_q.valid;
-  assign b_read_slot = address_q.slot;
-  assign b_read_row  = address_offset[6:3];
+  assign b_read.en   = address_q.valid;
+  assign b_read.slot = address_q.slot;
+  assign b_read.row  = address_offset[6:3];
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -326,15 +291,16 @@ module msl_mmul_issue
     issue_valid = select_q.valid;
     issue_slot = select_q.slot;
     issue_beat = select_q.beat;
-    issue_bypass = quot_digit && (quot_done_slot == issue_slot);
-    issue_first_bypass = prep_first && (prep_done_slot == issue_slot);
+    issue_bypass = quot_result.valid && (quot_result.slot == issue_slot);
+    issue_first_bypass = prep_result.valid && !prep_result.modulus
+        && (prep_result.slot == issue_slot);
     issue_a = (issue_beat != '0) ? issue_a_q
-            : issue_bypass ? quot_done_a_word
-            : issue_first_bypass ? prep_done_a_word
+            : issue_bypass ? quot_result.a_word
+            : issue_first_bypass ? prep_result.a_word
             : slot_a[issue_slot];
     issue_m = (issue_beat != '0) ? issue_m_q
-            : issue_bypass ? quotient
-            : issue_first_bypass ? prep_product
+            : issue_bypass ? quot_result.digit
+            : issue_first_bypass ? prep_result.product
             : slot_m[issue_slot];
     issue_rows = acc_span(issue_slot);
     issue_offset = issue_beat << HALF_SHIFT;
@@ -347,33 +313,33 @@ module msl_mmul_issue
     info.last = select_q.last;
     info.last_iter = select_q.last_iter;
     info.quot_trigger = !select_q.last_iter
-        && (issue_beat == (((HALF == 1) && (slot_beats[issue_slot] > 7'd1)) ? 7'd1 : 7'd0));
-    info.quot_word = ((HALF == 1) && (slot_beats[issue_slot] > 7'd1)) ? 1'b0 : 1'b1;
+        && (issue_beat == (((HALF == 1) && (slot_view[issue_slot].beats > 7'd1)) ? 7'd1 : 7'd0));
+    info.quot_word = ((HALF == 1) && (slot_view[issue_slot].beats > 7'd1)) ? 1'b0 : 1'b1;
     info.iter = select_q.iter;
-    info.words = slot_cmd[issue_slot].words;
+    info.words = slot_view[issue_slot].cmd.words;
     info.bank = select_q.bank;
     info.row = acc_base(issue_slot) + select_q.row;
     info.row_next = acc_base(issue_slot) +
         ((select_q.row + acc_row_t'(1) >= issue_rows) ? '0 : select_q.row + acc_row_t'(1));
-    info.guard_word = (BANK_BITS + 1)'(slot_cmd[issue_slot].words - issue_offset + 7'd1);
+    info.guard_word = (BANK_BITS + 1)'(slot_view[issue_slot].cmd.words - issue_offset + 7'd1);
     info.a_word = issue_a;
     // b_s is only read by the last beat, where it sits in the row leaving the pipe with word s
     info.b_guard = slot_b_guard[issue_slot];
     if (select_q.stream)
       info.b_guard = select_q.last && stream_word(
-        slot_cmd[issue_slot].words, slot_b_src[issue_slot]
+        slot_view[issue_slot].cmd.words, slot_view[issue_slot].b_src
       ) [0];
     info.stream = select_q.stream;
-    info.stream_a = select_q.stream && (issue_beat == '0) && slot_a_fwd[issue_slot]
-        && (slot_a_src[issue_slot] == slot_b_src[issue_slot]);
+    info.stream_a = select_q.stream && (issue_beat == '0) && slot_view[issue_slot].a_fwd
+        && (slot_view[issue_slot].a_src == slot_view[issue_slot].b_src);
     info.a_guard = slot_a_guard[issue_slot];
-    info.mod_entry = slot_mod[issue_slot];
+    info.mod_entry = slot_view[issue_slot].mod;
     for (int unsigned lane = 0; lane < HALF; lane++) begin
       logic in_value;
-      in_value = (issue_offset + 7'(lane)) < slot_cmd[issue_slot].words;
+      in_value = (issue_offset + 7'(lane)) < slot_view[issue_slot].cmd.words;
       if (!in_value) info.b_words[lane] = '0;
       else if (select_q.stream)
-        info.b_words[lane] = stream_word(issue_offset + 7'(lane), slot_b_src[issue_slot]);
+        info.b_words[lane] = stream_word(issue_offset + 7'(lane), slot_view[issue_slot].b_src);
       else info.b_words[lane] = b_read_data[issue_offset[2:0]+3'(lane)];
       info.n_words[lane] = in_value ? select_n_row_q[select_cache_offset_q+3'(lane)] : '0;
     end

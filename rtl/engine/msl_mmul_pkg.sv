@@ -75,4 +75,115 @@ package msl_mmul_pkg;
   endclass
   /* verilator lint_on DECLFILENAME */
 
+  // Control fields of one slot as its consumers see them, and the events that change them. The
+  // operand and digit words stay in arrays of their own.
+  /* verilator lint_off DECLFILENAME */
+  virtual class msl_mmul_slot #(
+      parameter int unsigned WORD_BITS    = 64,
+      parameter int unsigned SLOT_ID_BITS = 4,
+      parameter int unsigned BANK_BITS    = 3,
+      parameter int unsigned ACC_ROW_BITS = 7
+  );
+    typedef struct packed {
+      slot_state_e state;
+      prep_state_e prep;
+      msl_pkg::mul_cmd_t cmd;
+      logic [6:0] beats;
+      logic [3:0] rows;
+      logic [6:0] iter;
+      logic mod;
+      logic a_fwd;
+      logic b_fwd;
+      logic [SLOT_ID_BITS-1:0] a_src;
+      logic [SLOT_ID_BITS-1:0] b_src;
+      logic a_done;
+      logic b_done;
+      logic [3:0] a_rows;
+      logic [3:0] b_rows;
+      logic a0_ok;
+      logic b0_ok;
+      logic pending;  // digit or m0 on its way, beat not picked
+      logic [BANK_BITS-1:0] bank;
+      logic [ACC_ROW_BITS-1:0] row;
+      logic drain;
+      logic [3:0] result;  // rows resolved
+    } view_t;
+
+    typedef struct packed {
+      logic valid;
+      logic [SLOT_ID_BITS-1:0] slot;
+      logic [6:0] beat;
+      logic last;
+      logic last_iter;
+      logic [BANK_BITS-1:0] bank;  // frame of the next iteration
+      logic [ACC_ROW_BITS-1:0] row;
+    } pick_t;
+
+    typedef struct packed {
+      logic valid;
+      logic [SLOT_ID_BITS-1:0] slot;
+      logic modulus;  // c = b_0 * n' rather than m_0
+    } pass_t;
+
+    typedef struct packed {
+      logic valid;
+      logic [SLOT_ID_BITS-1:0] slot;
+      logic modulus;
+      logic [WORD_BITS-1:0] a_word;
+      logic [WORD_BITS-1:0] product;
+    } pass_done_t;
+
+    typedef struct packed {
+      logic valid;
+      logic [SLOT_ID_BITS-1:0] slot;
+    } digit_start_t;
+
+    typedef struct packed {
+      logic valid;
+      logic [SLOT_ID_BITS-1:0] slot;
+      logic [WORD_BITS-1:0] a_word;
+      logic [WORD_BITS-1:0] digit;
+    } digit_t;
+
+    typedef struct packed {
+      logic a;
+      logic b;
+      logic n;
+      logic np;
+      logic [SLOT_ID_BITS-1:0] slot;
+      logic [3:0] row;
+      logic guard_row;
+      logic [WORD_BITS-1:0] guard_word;
+    } arrive_t;
+
+    typedef struct packed {
+      logic en;
+      logic stream;  // row from the resolve pipe
+      logic [SLOT_ID_BITS-1:0] src;
+      logic [3:0] row;
+    } copy_read_t;
+
+    typedef struct packed {
+      logic write;
+      logic last;
+      logic [SLOT_ID_BITS-1:0] dst;
+      logic to_a;
+      logic to_b;
+      logic [3:0] row;
+    } copy_t;
+
+    typedef struct packed {
+      logic en;
+      logic [SLOT_ID_BITS-1:0] slot;
+      logic [3:0] row;
+    } row_read_t;
+
+    typedef struct packed {
+      logic en;
+      logic [SLOT_ID_BITS-1:0] slot;
+      logic [6:0] index;
+    } word_read_t;
+  endclass
+  /* verilator lint_on DECLFILENAME */
+
 endpackage

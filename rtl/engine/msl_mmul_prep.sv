@@ -1,45 +1,31 @@
 // Preparation passes of a product: c = b_0 * n', then m_0 = a_0 * c
-module msl_mmul_prep #(
+module msl_mmul_prep
+  import msl_mmul_pkg::*;
+#(
     parameter int unsigned WORD_BITS    = 64,
     parameter int unsigned SLOTS        = 14,
-    parameter int unsigned SLOT_ID_BITS = 4
+    parameter int unsigned SLOT_ID_BITS = 4,
+    parameter int unsigned BANK_BITS    = 3,
+    parameter int unsigned ACC_ROW_BITS = 7
 ) (
     input logic clk,
     input logic rst_n,
     input logic clear,
 
-    input msl_mmul_pkg::slot_state_e                    slot_state [SLOTS],
-    input msl_mmul_pkg::prep_state_e                    slot_prep  [SLOTS],
-    input logic                                         slot_mod   [SLOTS],
-    input logic                                         slot_a_fwd [SLOTS],
-    input logic                                         slot_b_fwd [SLOTS],
-    input logic                      [SLOT_ID_BITS-1:0] slot_a_src [SLOTS],
-    input logic                      [SLOT_ID_BITS-1:0] slot_b_src [SLOTS],
-    input logic                                         slot_a0_ok [SLOTS],
-    input logic                                         slot_b0_ok [SLOTS],
-    input logic                      [   WORD_BITS-1:0] slot_b0    [SLOTS],
-    input logic                      [   WORD_BITS-1:0] slot_c     [SLOTS],
-    input logic                      [   WORD_BITS-1:0] n_prime    [    2],
-    input logic                      [             3:0] slot_result[SLOTS],  // rows resolved
-    input logic                      [   WORD_BITS-1:0] a_low      [SLOTS],  // a_0 of every slot
+    input msl_mmul_slot#(WORD_BITS, SLOT_ID_BITS, BANK_BITS, ACC_ROW_BITS)::view_t slot_view[SLOTS],
+    input logic [WORD_BITS-1:0] slot_b0[SLOTS],
+    input logic [WORD_BITS-1:0] slot_c[SLOTS],
+    input logic [WORD_BITS-1:0] n_prime[2],
+    input logic [WORD_BITS-1:0] a_low[SLOTS],  // a_0 of every slot
 
     // word 0 of a producer's result, in the cycle of its last iteration's quotient stage 1
     input logic                    head_valid,
     input logic [SLOT_ID_BITS-1:0] head_slot,
     input logic [   WORD_BITS-1:0] head_word,
 
-    output logic                    pick,
-    output logic [SLOT_ID_BITS-1:0] pick_slot,
-    output logic                    pick_modulus,
-    output logic                    pick_start,    // m_0 pass of a start, its beat 0 goes now
-
-    // two cycles after the pick
-    output logic                    done,
-    output logic                    done_first,
-    output logic [SLOT_ID_BITS-1:0] done_slot,
-    output logic                    done_modulus,
-    output logic [   WORD_BITS-1:0] done_a_word,
-    output logic [   WORD_BITS-1:0] product
+    output msl_mmul_slot#(WORD_BITS, SLOT_ID_BITS, BANK_BITS, ACC_ROW_BITS)::pass_t pass,
+    output logic pass_start,  // m_0 pass of a start, its beat 0 goes now
+    output msl_mmul_slot#(WORD_BITS, SLOT_ID_BITS, BANK_BITS, ACC_ROW_BITS)::pass_done_t result  // two cycles after the pass is picked
 );
 
   import msl_mmul_pkg::*;
@@ -67,8 +53,8 @@ module msl_mmul_prep #(
 
   always_comb begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      a0_forwarded[slot] = slot_a_fwd[slot] && (slot_result[slot_a_src[slot]] != '0);
-      b0_forwarded[slot] = slot_b_fwd[slot] && (slot_result[slot_b_src[slot]] != '0);
+      a0_forwarded[slot] = slot_view[slot].a_fwd && (slot_view[slot_view[slot].a_src].result != '0);
+      b0_forwarded[slot] = slot_view[slot].b_fwd && (slot_view[slot_view[slot].b_src].result != '0);
     end
   end
 
@@ -87,10 +73,10 @@ module msl_mmul_prep #(
     start_a_streamed = 1'b0;
     for (int slot = SLOTS - 1; slot >= 0; slot--) begin
       logic a_same;
-      a_same = slot_a_fwd[slot] && (slot_a_src[slot] == head_slot);
-      if (head_valid && (slot_state[slot] == SLOT_LOAD) && (slot_prep[slot] == PREP_C_REQ)
-          && slot_b_fwd[slot] && (slot_b_src[slot] == head_slot)
-          && (a_same || (!slot_a_fwd[slot] && slot_a0_ok[slot]))) begin
+      a_same = slot_view[slot].a_fwd && (slot_view[slot].a_src == head_slot);
+      if (head_valid && (slot_view[slot].state == SLOT_LOAD) && (slot_view[slot].prep == PREP_C_REQ)
+          && slot_view[slot].b_fwd && (slot_view[slot].b_src == head_slot)
+          && (a_same || (!slot_view[slot].a_fwd && slot_view[slot].a0_ok))) begin
         start_found = 1'b1;
         start_slot = slot_t'(slot);
         start_a_streamed = a_same;
@@ -100,41 +86,41 @@ module msl_mmul_prep #(
   end
 
   always_comb begin
-    pick = 1'b0;
-    pick_slot = '0;
-    pick_modulus = 1'b0;
-    pick_start = 1'b0;
+    pass.valid = 1'b0;
+    pass.slot = '0;
+    pass.modulus = 1'b0;
+    pass_start = 1'b0;
     pick_a_streamed = 1'b0;
     for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-      if ((slot_state[slot] == SLOT_LOAD)
-          && (((slot_prep[slot] == PREP_C_REQ) && (slot_b0_ok[slot] || b0_forwarded[slot]))
-           || ((slot_prep[slot] == PREP_M_REQ) && (slot_a0_ok[slot] || a0_forwarded[slot])))) begin
-        pick = 1'b1;
-        pick_slot = slot_t'(slot);
-        pick_modulus = (slot_prep[slot] == PREP_C_REQ);
+      if ((slot_view[slot].state == SLOT_LOAD)
+          && (((slot_view[slot].prep == PREP_C_REQ) && (slot_view[slot].b0_ok || b0_forwarded[slot]))
+           || ((slot_view[slot].prep == PREP_M_REQ) && (slot_view[slot].a0_ok || a0_forwarded[slot])))) begin
+        pass.valid = 1'b1;
+        pass.slot = slot_t'(slot);
+        pass.modulus = (slot_view[slot].prep == PREP_C_REQ);
       end
     end
     // own rows once the copy has reached them, because a finished copy lets the producer's slot go
-    op_x = pick_modulus ?
-        (slot_b0_ok[pick_slot] ? slot_b0[pick_slot] : a_low[slot_b_src[pick_slot]]) :
-        (slot_a0_ok[pick_slot] ? a_low[pick_slot] : a_low[slot_a_src[pick_slot]]);
-    op_y = pick_modulus ? n_prime[slot_mod[pick_slot]] : slot_c[pick_slot];
+    op_x = pass.modulus ?
+        (slot_view[pass.slot].b0_ok ? slot_b0[pass.slot] : a_low[slot_view[pass.slot].b_src]) :
+        (slot_view[pass.slot].a0_ok ? a_low[pass.slot] : a_low[slot_view[pass.slot].a_src]);
+    op_y = pass.modulus ? n_prime[slot_view[pass.slot].mod] : slot_c[pass.slot];
 
     if (chain_m) begin
-      pick = 1'b1;
-      pick_slot = tag_q[1].slot;
-      pick_modulus = 1'b0;
-      pick_start = 1'b1;
+      pass.valid = 1'b1;
+      pass.slot = tag_q[1].slot;
+      pass.modulus = 1'b0;
+      pass_start = 1'b1;
       pick_a_streamed = tag_q[1].a_streamed;
       op_x = tag_q[1].a_streamed ? tag_q[1].a_word : a_low[tag_q[1].slot];
-      op_y = product;
+      op_y = result.product;
     end else if (start_found) begin
-      pick = 1'b1;
-      pick_slot = start_slot;
-      pick_modulus = 1'b1;
+      pass.valid = 1'b1;
+      pass.slot = start_slot;
+      pass.modulus = 1'b1;
       pick_a_streamed = start_a_streamed;
       op_x = head_word;
-      op_y = n_prime[slot_mod[start_slot]];
+      op_y = n_prime[slot_view[start_slot].mod];
     end
   end
 
@@ -146,7 +132,7 @@ module msl_mmul_prep #(
       .clear  (clear),
       .op_x   (op_x),
       .op_y   (op_y),
-      .product(product)
+      .product(result.product)
   );
 
   always_ff @(posedge clk) begin
@@ -155,10 +141,10 @@ module msl_mmul_prep #(
       tag_q[1] <= '0;
     end else begin
       tag_q[0] <= '{
-          valid: pick,
-          slot: pick_slot,
-          modulus_pass: pick_modulus,
-          start: pick_start || (pick_modulus && start_found && !chain_m),
+          valid: pass.valid,
+          slot: pass.slot,
+          modulus_pass: pass.modulus,
+          start: pass_start || (pass.modulus && start_found && !chain_m),
           a_streamed: pick_a_streamed,
           a_word: op_x
       };
@@ -166,10 +152,9 @@ module msl_mmul_prep #(
     end
   end
 
-  assign done         = tag_q[1].valid;
-  assign done_first   = done && !tag_q[1].modulus_pass;
-  assign done_slot    = tag_q[1].slot;
-  assign done_modulus = tag_q[1].modulus_pass;
-  assign done_a_word  = tag_q[1].a_word;
+  assign result.valid   = tag_q[1].valid;
+  assign result.slot    = tag_q[1].slot;
+  assign result.modulus = tag_q[1].modulus_pass;
+  assign result.a_word  = tag_q[1].a_word;
 
 endmodule

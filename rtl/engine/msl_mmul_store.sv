@@ -1,5 +1,7 @@
 // Operand and result rows of every slot in RAM, each row with a valid bit
-module msl_mmul_store #(
+module msl_mmul_store
+  import msl_mmul_pkg::*;
+#(
     parameter int unsigned WORD_BITS    = 64,
     parameter int unsigned SMALL_SLOTS  = 12,
     parameter int unsigned LARGE_SLOTS  = 2,
@@ -15,27 +17,21 @@ module msl_mmul_store #(
     input logic                    invalidate,
     input logic [SLOT_ID_BITS-1:0] invalidate_slot,
 
-    // loaded operand rows
-    input logic                                         arrive_a,
-    input logic                                         arrive_b,
-    input logic [      SLOT_ID_BITS-1:0]                arrive_slot,
-    input logic [                   3:0]                arrive_row,
+    // loaded operand rows, of whose records the store reads only the placement
+    /* verilator lint_off UNUSEDSIGNAL */
+    input msl_mmul_slot#(WORD_BITS, SLOT_ID_BITS)::arrive_t arrive,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [msl_pkg::CTX_BANKS-1:0][WORD_BITS-1:0] arrive_data,
 
     // producer rows read for a copy, data in the next cycle
-    input logic copy_read_en,
-    input logic copy_stream,  // row from the resolve pipe
-    input logic [SLOT_ID_BITS-1:0] copy_read_src,
-    input logic [3:0] copy_read_row,
+    input msl_mmul_slot#(WORD_BITS, SLOT_ID_BITS)::copy_read_t copy_read,
     output logic copy_read_ok,
     output logic [msl_pkg::CTX_BANKS-1:0][WORD_BITS-1:0] copy_data,
 
     // the same rows written into a consumer in the next cycle
-    input logic                    copy_write,
-    input logic                    copy_to_a,
-    input logic                    copy_to_b,
-    input logic [SLOT_ID_BITS-1:0] copy_dst,
-    input logic [             3:0] copy_row,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input msl_mmul_slot#(WORD_BITS, SLOT_ID_BITS)::copy_t copy,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // result rows from the resolve pipe, one of each parity per cycle
     input logic [                   1:0]                res_row_valid,
@@ -44,24 +40,18 @@ module msl_mmul_store #(
     input logic [msl_pkg::CTX_BANKS-1:0][WORD_BITS-1:0] res_row_data [2],
 
     // a_{i+1} for the quotient path, word two cycles after the request
-    input  logic                    quot_read_en,
-    input  logic [SLOT_ID_BITS-1:0] quot_read_slot,
-    input  logic [             6:0] quot_read_index,
+    input msl_mmul_slot#(WORD_BITS, SLOT_ID_BITS)::word_read_t quot_read,
     output logic [   WORD_BITS-1:0] quot_word,
 
     // a_0 of every slot for the preparation passes
     output logic [WORD_BITS-1:0] a_low[SMALL_SLOTS+LARGE_SLOTS],
 
     // result rows toward the drain, data in the next cycle
-    input  logic                                         drain_read_en,
-    input  logic [      SLOT_ID_BITS-1:0]                drain_slot,
-    input  logic [                   3:0]                drain_row,
+    input msl_mmul_slot#(WORD_BITS, SLOT_ID_BITS)::row_read_t drain_read,
     output logic [msl_pkg::CTX_BANKS-1:0][WORD_BITS-1:0] drain_data,
 
     // B rows toward the lanes, data in the next cycle
-    input  logic                                         b_read_en,
-    input  logic [      SLOT_ID_BITS-1:0]                b_read_slot,
-    input  logic [                   3:0]                b_read_row,
+    input msl_mmul_slot#(WORD_BITS, SLOT_ID_BITS)::row_read_t b_read,
     output logic [msl_pkg::CTX_BANKS-1:0][WORD_BITS-1:0] b_read_data,
 
     output logic scrub_busy
@@ -110,8 +100,8 @@ module msl_mmul_store #(
     if (!rst_n || clear) begin
       for (int unsigned slot = 0; slot < SLOTS; slot++) a_low[slot] <= '0;
     end else begin
-      if (arrive_a && (arrive_row == '0)) a_low[arrive_slot] <= arrive_data[0];
-      if (copy_write && copy_to_a && (copy_row == '0)) a_low[copy_dst] <= copy_data[0];
+      if (arrive.a && (arrive.row == '0)) a_low[arrive.slot] <= arrive_data[0];
+      if (copy.write && copy.to_a && (copy.row == '0)) a_low[copy.dst] <= copy_data[0];
       if (res_row_valid[0] && (res_row_index[0] == '0)) a_low[res_row_slot] <= res_row_data[0][0];
     end
   end
@@ -131,10 +121,10 @@ module msl_mmul_store #(
   row_t          a_read_data;
 
   always_comb begin
-    a_write = arrive_a || (copy_write && copy_to_a);
-    a_write_row = arrive_a ? op_base(arrive_slot) + op_row_t'(arrive_row) :
-        op_base(copy_dst) + op_row_t'(copy_row);
-    a_write_data = arrive_a ? arrive_data : copy_data;
+    a_write = arrive.a || (copy.write && copy.to_a);
+    a_write_row = arrive.a ? op_base(arrive.slot) + op_row_t'(arrive.row) :
+        op_base(copy.dst) + op_row_t'(copy.row);
+    a_write_data = arrive.a ? arrive_data : copy_data;
   end
 
   always_ff @(posedge clk) begin
@@ -144,9 +134,9 @@ module msl_mmul_store #(
       quot_index_q <= '0;
       quot_word_q  <= '0;
     end else begin
-      quot_en_q    <= quot_read_en;
-      quot_row_q   <= op_base(quot_read_slot) + op_row_t'(quot_read_index[6:3]);
-      quot_index_q <= quot_read_index[2:0];
+      quot_en_q    <= quot_read.en;
+      quot_row_q   <= op_base(quot_read.slot) + op_row_t'(quot_read.index[6:3]);
+      quot_index_q <= quot_read.index[2:0];
       quot_word_q  <= quot_index_q;
     end
   end
@@ -187,12 +177,12 @@ module msl_mmul_store #(
   logic drain_hit_q;
   row_t drain_hit_data_q;
 
-  assign copy_read_ok = !(drain_read_en && (drain_row[0] == copy_read_row[0]));
+  assign copy_read_ok = !(drain_read.en && (drain_read.row[0] == copy_read.row[0]));
 
   // The drain can take a product in the cycle its last row is written, and that row is then taken
   // from the resolve pipe, because the RAM would return the old row.
-  assign drain_hit = drain_read_en && res_row_valid[drain_row[0]] && (res_row_slot == drain_slot)
-      && (res_row_index[drain_row[0]] == drain_row);
+  assign drain_hit = drain_read.en && res_row_valid[drain_read.row[0]] && (res_row_slot == drain_read.slot)
+      && (res_row_index[drain_read.row[0]] == drain_read.row);
 
   for (genvar parity = 0; parity < 2; parity++) begin : g_result
     logic        read_en;
@@ -200,10 +190,10 @@ module msl_mmul_store #(
     logic        drain_here;
 
     always_comb begin
-      drain_here = drain_read_en && (drain_row[0] == 1'(parity));
-      read_en = drain_here || (copy_read_en && (copy_read_row[0] == 1'(parity)));
-      read_row = drain_here ? result_base(drain_slot) + result_row_t'(drain_row[3:1]) :
-          result_base(copy_read_src) + result_row_t'(copy_read_row[3:1]);
+      drain_here = drain_read.en && (drain_read.row[0] == 1'(parity));
+      read_en = drain_here || (copy_read.en && (copy_read.row[0] == 1'(parity)));
+      read_row = drain_here ? result_base(drain_read.slot) + result_row_t'(drain_read.row[3:1]) :
+          result_base(copy_read.src) + result_row_t'(copy_read.row[3:1]);
     end
 
     msl_mmul_rows #(
@@ -236,11 +226,11 @@ module msl_mmul_store #(
       drain_hit_data_q <= '0;
     end else begin
       drain_hit_q <= drain_hit;
-      if (drain_hit) drain_hit_data_q <= res_row_data[drain_row[0]];
-      stream_q <= copy_stream;
-      if (copy_stream) stream_data_q <= res_row_data[copy_read_row[0]];
-      if (copy_read_en) copy_parity_q <= copy_read_row[0];
-      if (drain_read_en) drain_parity_q <= drain_row[0];
+      if (drain_hit) drain_hit_data_q <= res_row_data[drain_read.row[0]];
+      stream_q <= copy_read.stream;
+      if (copy_read.stream) stream_data_q <= res_row_data[copy_read.row[0]];
+      if (copy_read.en) copy_parity_q <= copy_read.row[0];
+      if (drain_read.en) drain_parity_q <= drain_read.row[0];
     end
   end
 
@@ -257,10 +247,10 @@ module msl_mmul_store #(
   logic    b_scrub_busy;
 
   always_comb begin
-    b_write = arrive_b || (copy_write && copy_to_b);
-    b_write_row = arrive_b ? op_base(arrive_slot) + op_row_t'(arrive_row) :
-        op_base(copy_dst) + op_row_t'(copy_row);
-    b_write_data = arrive_b ? arrive_data : copy_data;
+    b_write = arrive.b || (copy.write && copy.to_b);
+    b_write_row = arrive.b ? op_base(arrive.slot) + op_row_t'(arrive.row) :
+        op_base(copy.dst) + op_row_t'(copy.row);
+    b_write_data = arrive.b ? arrive_data : copy_data;
   end
 
   msl_mmul_rows #(
@@ -273,8 +263,8 @@ module msl_mmul_store #(
       .invalidate      (invalidate),
       .invalidate_first(op_base(invalidate_slot)),
       .invalidate_rows (op_span(invalidate_slot)),
-      .rd_en           (b_read_en),
-      .rd_addr         (op_base(b_read_slot) + op_row_t'(b_read_row)),
+      .rd_en           (b_read.en),
+      .rd_addr         (op_base(b_read.slot) + op_row_t'(b_read.row)),
       .rd_data         (b_read_data),
       .wr_en           (b_write),
       .wr_addr         (b_write_row),

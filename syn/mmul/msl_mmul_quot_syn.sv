@@ -39,8 +39,8 @@ module msl_mmul_quot_syn #(
   logic        later_beat_q;
   word_t       held_m_q;
   word_t       slot_m_q;
-  word_t       t0_terms      [5];
-  word_t       t0_pair       [2];
+  word_t       t0_sum;
+  word_t       t0_carry;
   word_t       a_times_c;
   word_t       quotient;
 
@@ -80,22 +80,16 @@ module msl_mmul_quot_syn #(
     end
   end
 
-  // t_0 AS THE TOP FORMS IT
-  always_comb begin
-    t0_terms[0] = window_sum_q[2-below_q][WORD_BITS-1:0];
-    t0_terms[1] = window_carry_q[2-below_q][WORD_BITS-1:0];
-    t0_terms[2] = word_t'(window_sum_q[1-below_q][ACC_BITS-1:WORD_BITS]);
-    t0_terms[3] = word_t'(window_carry_q[1-below_q][ACC_BITS-1:WORD_BITS]);
-    t0_terms[4] = word_t'(window_sum_q[1-below_q][WORD_BITS-1:0] != '0);
-  end
-
-  msl_mmul_csa #(
-      .WIDTH  (WORD_BITS),
-      .INPUTS (5),
-      .OUTPUTS(2)
-  ) u_t0_tree (
-      .in_terms (t0_terms),
-      .out_terms(t0_pair)
+  // t_0 OF THE NEXT FRAME
+  msl_mmul_t0 #(
+      .WORD_BITS(WORD_BITS),
+      .ACC_BITS (ACC_BITS)
+  ) u_t0 (
+      .win_sum  (window_sum_q),
+      .win_carry(window_carry_q),
+      .below    (below_q),
+      .t0_sum   (t0_sum),
+      .t0_carry (t0_carry)
   );
 
   // a * c ON ITS OWN LOW MULTIPLIER
@@ -116,8 +110,8 @@ module msl_mmul_quot_syn #(
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
-      .t0_sum   (t0_pair[0]),
-      .t0_carry (t0_pair[1]),
+      .t0_sum   (t0_sum),
+      .t0_carry (t0_carry),
       .n_prime  (n_prime_q[entry_q]),
       .a_times_c(a_times_c),
       .quotient (quotient)
