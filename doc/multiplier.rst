@@ -196,7 +196,9 @@ carry of a plain 64-bit add.
 ``make synth-mmul`` times the quotient path in a shell
 (``msl_mmul_quot_syn``) that registers what the multiplier registers around
 it: the window words and their select, n', a_{i+1} and c, and the issue
-select into a lane input register. The module alone (``msl_mmul_quot``) has
+select into a lane input register. The shell forms t0 with the
+multiplier's own ``msl_mmul_t0``, so the timed terms and tree are those that
+ship. The module alone (``msl_mmul_quot``) has
 its last stage ending at an output port with an assumed 500 ps beyond it,
 and the mapper, which knows only the 2.5 ns target, does not speed that path
 up, so the shell is the figure to use. In the shell (unbuffered netlist, slow
@@ -587,9 +589,22 @@ program length is 196,500, against 217,570 and 218,000 before.
 Modules
 -------
 
-``msl_mmul`` keeps the command accept, the loads, the quotient path glue, the
-lanes, the accumulator, the resolve pipe, the drain and the modulus cache. The
-rest sits in modules of its own, connected by flat ports.
+``msl_mmul`` keeps the command accept, the quotient path glue, the lanes,
+the accumulator window, the resolve pipe, the drain and the modulus cache.
+The registers and instances that the testbench and the constant-time proof
+name (``cache_q``, ``n_prime_q``, ``lane_x_q``, ``beat_q``, ``win_info``,
+``quot_tag_q``, ``a_word_q``, ``u_quot``, ``u_a_times_c`` and the other
+``u_`` instances) stay at the top, so their paths are unchanged.
+
+The rest sits in modules of its own. Each slot's control fields reach
+``msl_mmul_issue`` and ``msl_mmul_prep`` as one record per slot
+(``view_t``), and the events between the slot table, the issue stage, the
+preparation and the stores travel as records too (``pick_t``, ``pass_t``,
+``pass_done_t``, ``digit_start_t``, ``digit_t``, ``arrive_t``,
+``copy_read_t``, ``copy_t``, ``row_read_t`` and ``word_read_t``). A unit that
+reads only some fields of a record waives the unused-bit lint on that port.
+The operand and digit words of a slot (b0, c, m, a and the guard bits) stay
+in arrays of their own.
 
 .. list-table::
    :header-rows: 1
@@ -599,13 +614,18 @@ rest sits in modules of its own, connected by flat ports.
      - Contents
    * - ``msl_mmul_pkg``
      - slot and preparation states, target codes, row placement of a slot,
-       and the beat record (type ``beat_t`` of the class ``msl_mmul_beat``,
-       used by ``msl_mmul`` and ``msl_mmul_issue``)
+       the beat record (type ``beat_t`` of the class ``msl_mmul_beat``) and
+       the slot records (class ``msl_mmul_slot``)
    * - ``msl_mmul_slots``
-     - slot allocation and source match, every per-slot register
+     - slot allocation and source match, every per-slot register, the
+       loader (``msl_mmul_load``) with the placement of loaded rows, the
+       copies (``msl_mmul_copy``) and the drain pick
    * - ``msl_mmul_store``
      - A, B and result RAMs (``msl_mmul_rows``, each with its valid bits and
        scrub), the read port shared by drain and copy, word 0 of each slot
+   * - ``msl_mmul_t0``
+     - t0 of the next frame in carry-save form from the window, used by the
+       multiplier and by the quotient path's synthesis shell
    * - ``msl_mmul_quot``
      - quotient path from t0 in carry-save to m, with a·c as an input
    * - ``msl_mmul_add``
