@@ -198,14 +198,16 @@ carry of a plain 64-bit add.
 it: the window words and their select, n', a_{i+1} and c, and the issue
 select into a lane input register. The shell forms t0 with the
 multiplier's own ``msl_mmul_t0``, so the timed terms and tree are those that
-ship. The module alone (``msl_mmul_quot``) has
-its last stage ending at an output port with an assumed 500 ps beyond it,
-and the mapper, which knows only the 2.5 ns target, does not speed that path
-up, so the shell is the figure to use. In the shell (unbuffered netlist, slow
-corner) stage 1 has +85 ps, stage 3 +311 ps including the select, and the
-16 by 16 digit products of stage 2 -6 ps and of the a·c multiplier -51 ps.
-The digit product is the limit of this netlist, as it was before
-(-65 ps), and it is not part of the third stage.
+ship. The module alone (``msl_mmul_quot``) has its last stage ending at an
+output port with an assumed 500 ps beyond it, and the mapper, which knows
+only the 2.5 ns target, does not speed that path up, so the shell is the
+figure to use. In the shell (unbuffered netlist, slow corner) stage 1 has
++114 ps, stage 3 +315 ps including the select, and the 16 by 16 digit
+products of stage 2 -6 ps and of the a·c multiplier -51 ps. The digit
+product is the limit of this netlist, as it was before (-65 ps), and it is
+not part of the third stage. A copy of the operand digits per product was
+tried against the unbuffered fanout. It moved the a·c products to -29 ps
+but stage 2 to -73 ps, so it was not kept.
 
 The accumulator read for beat k + 1 is taken at the same edge as the write
 of beat k. Consecutive beats of one iteration overlap in two window words
@@ -590,7 +592,7 @@ Modules
 -------
 
 ``msl_mmul`` keeps the command accept, the quotient path glue, the lanes,
-the accumulator window, the resolve pipe, the drain and the modulus cache.
+the accumulator, the resolve pipe, the drain and the modulus cache.
 The registers and instances that the testbench and the constant-time proof
 name (``cache_q``, ``n_prime_q``, ``lane_x_q``, ``beat_q``, ``win_info``,
 ``quot_tag_q``, ``a_word_q``, ``u_quot``, ``u_a_times_c`` and the other
