@@ -704,6 +704,47 @@ and the rest of the record was dropped. One unbuffered net takes 5.5 ns of
 its path. The figures of the other modules are those of the README, from the
 tree before this one.
 
+After the split of the top, ``make synth-mmul`` was run again for the modules
+whose ports changed, each beside the same module from the tree before the
+split on the same machine (the store alone has no run from before). The
+quotient shell, the preparation and the issue modules keep their chip area
+exactly.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Module
+     - Worst (ps)
+     - Register to register (ps)
+     - Both before the split (ps)
+   * - ``msl_mmul_quot_syn``
+     - -51
+     - -51
+     - -51 and -51
+   * - ``msl_mmul_prep``
+     - -28,001
+     - +157
+     - -28,001 and +138
+   * - ``msl_mmul_issue``
+     - -10,885
+     - -6,026
+     - -8,781 and -6,299
+   * - ``msl_mmul_slots``
+     - -4,552
+     - -3,684
+     - -3,635 and -469
+   * - ``msl_mmul_store``
+     - -14,593
+     - -203
+     - not run
+
+The slot control now holds the loader and the copies (area 2,180 against
+1,934), so its run times the copy logic from the slot registers rather than
+from input ports, through unbuffered slot-number fanout nets of up to 2 ns
+each. The worst path of the preparation module starts at its slot record
+inputs and crosses an unbuffered net, before and after the split.
+
 Not built yet: the stream-in write of resolved rows into a subscribed
 consumer ahead of its copy, a pick ahead of the consumer's last rows, and the
 fused preparation.
