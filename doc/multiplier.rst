@@ -596,7 +596,9 @@ the accumulator, the resolve pipe, the drain and the modulus cache.
 The registers and instances that the testbench and the constant-time proof
 name (``cache_q``, ``n_prime_q``, ``lane_x_q``, ``beat_q``, ``win_info``,
 ``quot_tag_q``, ``a_word_q``, ``u_quot``, ``u_a_times_c`` and the other
-``u_`` instances) stay at the top, so their paths are unchanged.
+``u_`` instances) stay at the top, so their paths are unchanged. The
+loader is the exception: its queue pointers, which the proof bounds, are
+now under ``u_slots.u_load``.
 
 The rest sits in modules of its own. Each slot's control fields reach
 ``msl_mmul_issue`` and ``msl_mmul_prep`` as one record per slot
