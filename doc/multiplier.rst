@@ -196,14 +196,18 @@ carry of a plain 64-bit add.
 ``make synth-mmul`` times the quotient path in a shell
 (``msl_mmul_quot_syn``) that registers what the multiplier registers around
 it: the window words and their select, n', a_{i+1} and c, and the issue
-select into a lane input register. The module alone (``msl_mmul_quot``) has
-its last stage ending at an output port with an assumed 500 ps beyond it,
-and the mapper, which knows only the 2.5 ns target, does not speed that path
-up, so the shell is the figure to use. In the shell (unbuffered netlist, slow
-corner) stage 1 has +85 ps, stage 3 +311 ps including the select, and the
-16 by 16 digit products of stage 2 -6 ps and of the a·c multiplier -51 ps.
-The digit product is the limit of this netlist, as it was before
-(-65 ps), and it is not part of the third stage.
+select into a lane input register. The shell forms t0 with the
+multiplier's own ``msl_mmul_t0``, so the timed terms and tree are those that
+ship. The module alone (``msl_mmul_quot``) has its last stage ending at an
+output port with an assumed 500 ps beyond it, and the mapper, which knows
+only the 2.5 ns target, does not speed that path up, so the shell is the
+figure to use. In the shell (unbuffered netlist, slow corner) stage 1 has
++114 ps, stage 3 +315 ps including the select, and the 16 by 16 digit
+products of stage 2 -6 ps and of the a·c multiplier -51 ps. The digit
+product is the limit of this netlist, as it was before (-65 ps), and it is
+not part of the third stage. A copy of the operand digits per product was
+tried against the unbuffered fanout. It moved the a·c products to -29 ps
+but stage 2 to -73 ps, so it was not kept.
 
 The accumulator read for beat k + 1 is taken at the same edge as the write
 of beat k. Consecutive beats of one iteration overlap in two window words
@@ -587,9 +591,24 @@ program length is 196,500, against 217,570 and 218,000 before.
 Modules
 -------
 
-``msl_mmul`` keeps the command accept, the loads, the quotient path glue, the
-lanes, the accumulator, the resolve pipe, the drain and the modulus cache. The
-rest sits in modules of its own, connected by flat ports.
+``msl_mmul`` keeps the command accept, the quotient path glue, the lanes,
+the accumulator, the resolve pipe, the drain and the modulus cache.
+The registers and instances that the testbench and the constant-time proof
+name (``cache_q``, ``n_prime_q``, ``lane_x_q``, ``beat_q``, ``win_info``,
+``quot_tag_q``, ``a_word_q``, ``u_quot``, ``u_a_times_c`` and the other
+``u_`` instances) stay at the top, so their paths are unchanged. The
+loader is the exception: its queue pointers, which the proof bounds, are
+now under ``u_slots.u_load``.
+
+The rest sits in modules of its own. Each slot's control fields reach
+``msl_mmul_issue`` and ``msl_mmul_prep`` as one record per slot
+(``view_t``), and the events between the slot table, the issue stage, the
+preparation and the stores travel as records too (``pick_t``, ``pass_t``,
+``pass_done_t``, ``digit_start_t``, ``digit_t``, ``arrive_t``,
+``copy_read_t``, ``copy_t``, ``row_read_t`` and ``word_read_t``). A unit that
+reads only some fields of a record waives the unused-bit lint on that port.
+The operand and digit words of a slot (b0, c, m, a and the guard bits) stay
+in arrays of their own.
 
 .. list-table::
    :header-rows: 1
@@ -599,13 +618,18 @@ rest sits in modules of its own, connected by flat ports.
      - Contents
    * - ``msl_mmul_pkg``
      - slot and preparation states, target codes, row placement of a slot,
-       and the beat record (type ``beat_t`` of the class ``msl_mmul_beat``,
-       used by ``msl_mmul`` and ``msl_mmul_issue``)
+       the beat record (type ``beat_t`` of the class ``msl_mmul_beat``) and
+       the slot records (class ``msl_mmul_slot``)
    * - ``msl_mmul_slots``
-     - slot allocation and source match, every per-slot register
+     - slot allocation and source match, every per-slot register, the
+       loader (``msl_mmul_load``) with the placement of loaded rows, the
+       copies (``msl_mmul_copy``) and the drain pick
    * - ``msl_mmul_store``
      - A, B and result RAMs (``msl_mmul_rows``, each with its valid bits and
        scrub), the read port shared by drain and copy, word 0 of each slot
+   * - ``msl_mmul_t0``
+     - t0 of the next frame in carry-save form from the window, used by the
+       multiplier and by the quotient path's synthesis shell
    * - ``msl_mmul_quot``
      - quotient path from t0 in carry-save to m, with a·c as an input
    * - ``msl_mmul_add``
@@ -681,6 +705,47 @@ type, where a width parameter used to default to one bit in the run alone
 and the rest of the record was dropped. One unbuffered net takes 5.5 ns of
 its path. The figures of the other modules are those of the README, from the
 tree before this one.
+
+After the split of the top, ``make synth-mmul`` was run again for the modules
+whose ports changed, each beside the same module from the tree before the
+split on the same machine (the store alone has no run from before). The
+quotient shell, the preparation and the issue modules keep their chip area
+exactly.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Module
+     - Worst (ps)
+     - Register to register (ps)
+     - Both before the split (ps)
+   * - ``msl_mmul_quot_syn``
+     - -51
+     - -51
+     - -51 and -51
+   * - ``msl_mmul_prep``
+     - -28,001
+     - +157
+     - -28,001 and +138
+   * - ``msl_mmul_issue``
+     - -10,885
+     - -6,026
+     - -8,781 and -6,299
+   * - ``msl_mmul_slots``
+     - -4,552
+     - -3,684
+     - -3,635 and -469
+   * - ``msl_mmul_store``
+     - -14,593
+     - -203
+     - not run
+
+The slot control now holds the loader and the copies (area 2,180 against
+1,934), so its run times the copy logic from the slot registers rather than
+from input ports, through unbuffered slot-number fanout nets of up to 2 ns
+each. The worst path of the preparation module starts at its slot record
+inputs and crosses an unbuffered net, before and after the split.
 
 Not built yet: the stream-in write of resolved rows into a subscribed
 consumer ahead of its copy, a pick ahead of the consumer's last rows, and the
