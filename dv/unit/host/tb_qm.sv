@@ -94,6 +94,7 @@ module tb_qm;
   endfunction
 
   function automatic int queue_of_sq(input addr_t addr);
+    /*verilator unroll_disable*/
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (size_of[q] != 0 && addr >= sq_base_of[q] && addr < sq_base_of[q] + 64 * size_of[q])
         return q;
@@ -102,6 +103,7 @@ module tb_qm;
   endfunction
 
   function automatic int queue_of_cq(input addr_t addr);
+    /*verilator unroll_disable*/
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (size_of[q] != 0 && addr >= cq_base_of[q] && addr < cq_base_of[q] + 16 * size_of[q])
         return q;
@@ -122,6 +124,7 @@ module tb_qm;
 
   // CONFIGURATION, AS THE REGISTER BLOCK WOULD DRIVE IT
   task automatic clear_config();
+    /*verilator unroll_disable*/
     for (int q = 0; q < NUM_QUEUES; q++) begin
       qcfg.sq_base[q]   = '0;
       qcfg.cq_base[q]   = '0;
@@ -145,6 +148,7 @@ module tb_qm;
       fetch_banned[q] = 1'b0;
       fetch_count[q]  = 0;
     end
+    /*verilator unroll_disable*/
     for (int f = 0; f < NUM_FUNCS; f++) qcfg.func_cap[f] = 5'd16;
     qcfg.enable      = '0;
     qcfg.irq_enable  = '0;
@@ -195,6 +199,7 @@ module tb_qm;
 
   // Fill descriptors and ring the SQ doorbell, waiting for room in the ring
   task automatic submit(input int q, input int count, input int error_slot = -1);
+    /*verilator unroll_disable*/
     for (int n = 0; n < count; n++) begin
       int    slot;
       int    tag;
@@ -204,6 +209,7 @@ module tb_qm;
       tag = next_tag++;
       addr = sq_base_of[q] + 64 * slot;
       memory[addr] = {32'(tag), 8'(slot % 32), 8'h00, 8'h00, 8'h01};
+      /*verilator unroll_disable*/
       for (int w = 1; w < DESC_WORDS; w++) memory[addr+8*w] = {32'(tag), 8'(w), 24'(q)};
       if (slot == error_slot) read_error[addr] = 1'b1;
       else read_error.delete(addr);
@@ -568,6 +574,7 @@ module tb_qm;
       end
     end
     foreach (reads[i]) if (void_on_reset && funcs[reads[i].func]) reads[i].voided = 1'b1;
+    /*verilator unroll_disable*/
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (size_of[q] != 0 && funcs[func_of[q]]) begin
         if (flr[func_of[q]]) begin
@@ -634,6 +641,7 @@ module tb_qm;
     excuse_next_write = 1'b0;
     excuse_next_read  = 1'b0;
     reset_waiting     = '0;
+    /*verilator unroll_disable*/
     for (int q = 0; q < NUM_QUEUES; q++) irq_pending_model[q] = 1'b0;
     hold_ends = 1'b0;
     void_on_reset = 1'b0;
@@ -655,6 +663,7 @@ module tb_qm;
     do begin
       @(negedge clk);
       busy = 1'b0;
+      /*verilator unroll_disable*/
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (size_of[q] != 0 && qcfg.enable[q] && !cpl_failed[q] &&
             (pending_cpl[q].size() != 0 || !qcfg.idle[q]))
@@ -664,6 +673,7 @@ module tb_qm;
     end while (busy && cycle - start_cycle < limit);
     check(!busy, $sformatf("%s did not drain in %0d cycles", what, limit));
     repeat (20) @(negedge clk);
+    /*verilator unroll_disable*/
     for (int q = 0; q < NUM_QUEUES; q++) begin
       check(!irq_pending_model[q], $sformatf("interrupt of queue %0d never sent", q));
     end

@@ -36,10 +36,12 @@ task automatic test_wrr();
   write_latency    = 2;
   consume_pct      = 100;
   qcfg.func_cap[0] = 5'd31;
+  /*verilator unroll_disable*/
   for (int q = 0; q < 4; q++) begin
     setup_queue(q, 0, 6, weights[q], 15, 1'b0);
     remaining[q] = 40;
   end
+  /*verilator unroll_disable*/
   for (int q = 0; q < 4; q++) submit(q, 40);
   drain("round-robin traffic");
 
@@ -50,6 +52,7 @@ task automatic test_wrr();
     int weight;
     weight = (weights[owner] == 0) ? 1 : weights[owner];
     if (!(remaining[owner] != 0 && run < weight)) begin
+      /*verilator unroll_disable*/
       for (int step = 1; step <= 4; step++) begin
         if (remaining[(owner+step)%4] != 0) begin
           owner = (owner + step) % 4;
@@ -63,6 +66,7 @@ task automatic test_wrr();
     run++;
   end
   mismatch = -1;
+  /*verilator unroll_disable*/
   for (int i = 0; i < expected.size(); i++) begin
     if (i >= fetch_order.size() || fetch_order[i] != expected[i]) begin
       mismatch = i;
@@ -132,6 +136,7 @@ task automatic test_out_of_order();
   hold_ends = 1'b0;
   foreach (running[t]) order.push_back(t);
   order.sort() with (running[item].tag);
+  /*verilator unroll_disable*/
   for (int i = order.size() - 1; i >= 0; i--) begin
     running[order[i]].held = 1'b0;
     running[order[i]].due  = cycle;
@@ -152,6 +157,7 @@ task automatic test_full_ring();
   auto_consume[0] = 1'b0;
   setup_queue(0, 0, 2, 1, 4);
 
+  /*verilator unroll_disable*/
   for (int pass = 0; pass < 8; pass++) begin
     done = written[0];
     submit(0, 3);
@@ -240,6 +246,7 @@ task automatic test_flr(input bit voided, input string name);
   setup_queue(1, 1, 4, 2, 4);
   setup_queue(2, 1, 4, 1, 4);
   setup_queue(3, 2, 4, 1, 4);
+  /*verilator unroll_disable*/
   for (int q = 0; q < 4; q++) submit(q, 10);
   wait_cycles(700);
   function_reset(1, 1'b0, 1'b1, 400);
@@ -365,6 +372,7 @@ task automatic test_cpl_held_behind_reset();
   qcfg.func_enable[1] = 1'b1;
   qcfg.func_enable[2] = 1'b1;
   qcfg.func_enable[4] = 1'b1;
+  /*verilator unroll_disable*/
   for (int q = 1; q <= 4; q++) begin
     if (q == 3) continue;
     written[q] = 0;
@@ -391,6 +399,7 @@ task automatic test_flr_set(input bit voided, input string name);
   setup_queue(2, 2, 4, 1, 4);
   setup_queue(5, 2, 4, 1, 4);
   setup_queue(3, 3, 4, 1, 4);
+  /*verilator unroll_disable*/
   for (int q = 1; q <= 5; q++) if (q != 4) submit(q, 10);
   wait_cycles(900);
   reset_set((64'd1 << 1) | (64'd1 << 2), (64'd1 << 1) | (64'd1 << 2), 400);
@@ -399,6 +408,7 @@ task automatic test_flr_set(input bit voided, input string name);
   check(qcfg.idle[1] && qcfg.idle[2] && qcfg.idle[5], "IDLE of the set's queues");
   drain("function 3 beside the set", 60000);
   check(written[3] == 10, $sformatf("%0d of 10 completions of function 3", written[3]));
+  /*verilator unroll_disable*/
   for (int q = 1; q <= 5; q++) begin
     if (q == 3 || q == 4) continue;
     written[q] = 0;
@@ -440,6 +450,7 @@ task automatic test_flr_and_disable_set();
   check(int'(qcfg.sq_head[2]) == head, "SQ head changed by the disable in the set");
   check(qcfg.idle[1] && qcfg.idle[2], "IDLE after the set");
 
+  /*verilator unroll_disable*/
   for (int n = 0; n < head; n++) removed.push_back(pending_cpl[2].pop_front().tag);
   while (pending_disp[2].size() != 0 && pending_disp[2][0] inside {removed}) begin
     void'(pending_disp[2].pop_front());
@@ -480,6 +491,7 @@ task automatic test_pf_after_vf_set();
   check(qcfg.idle == '1, "IDLE after a PF FLR behind a VF set");
   check(qcfg.sq_head[0] == 0 && qcfg.sq_head[5] == 0 && qcfg.sq_head[9] == 0,
         "SQ heads after a PF FLR behind a VF set");
+  /*verilator unroll_disable*/
   for (int q = 0; q < NUM_QUEUES; q++) written[q] = 0;
   end_delay_max = 30;
   setup_queue(9, 63, 3, 1, 4);
@@ -592,6 +604,7 @@ task automatic test_pf_flr();
   check(qcfg.idle == '1, "IDLE after a PF FLR");
   check(qcfg.sq_head[0] == 0 && qcfg.sq_head[5] == 0 && qcfg.sq_head[9] == 0,
         "SQ heads after a PF FLR");
+  /*verilator unroll_disable*/
   for (int q = 0; q < NUM_QUEUES; q++) written[q] = 0;
   end_delay_max = 30;
   setup_queue(5, 7, 3, 1, 4);
@@ -621,6 +634,7 @@ task automatic test_func_disable();
   check(qcfg.idle[1], "IDLE after a function disable");
 
   // The fetched jobs are gone, the rest runs once the function is back
+  /*verilator unroll_disable*/
   for (int n = 0; n < head; n++) removed.push_back(pending_cpl[1].pop_front().tag);
   while (pending_disp[1].size() != 0 && pending_disp[1][0] inside {removed}) begin
     void'(pending_disp[1].pop_front());
@@ -665,6 +679,7 @@ task automatic test_stop_in_flight();
   check(!qcfg.error[1], "ERROR on a disabled queue");
 
   // Both queues restart from empty rings
+  /*verilator unroll_disable*/
   for (int q = 0; q < 2; q++) begin
     written[q] = 0;
     ring_reset_queue(q);
@@ -687,14 +702,18 @@ task automatic test_backpressure();
   write_ready_pct = 25;
   irq_ready_pct   = 15;
   consume_pct     = 10;
+  /*verilator unroll_disable*/
   for (int q = 0; q < 8; q++) begin
     setup_queue(q * 7, q % 3, 2 + q % 4, 1 + q % 3, 1 + q % 5, q % 2 == 0);
   end
+  /*verilator unroll_disable*/
   for (int round = 0; round < 5; round++) begin
+    /*verilator unroll_disable*/
     for (int q = 0; q < 8; q++) submit(q * 7, 1 + (q + round) % 3);
   end
   drain("backpressure traffic", 100000);
   total = 0;
+  /*verilator unroll_disable*/
   for (int q = 0; q < 8; q++) total += written[q*7];
   check(total == dispatched_total, $sformatf("%0d completions for %0d jobs", total, dispatched_total
         ));
@@ -734,6 +753,7 @@ task automatic test_reset_mid();
   reuse_barred.delete();
   excuse_next_write = 1'b0;
   excuse_next_read  = 1'b0;
+  /*verilator unroll_disable*/
   for (int q = 0; q < NUM_QUEUES; q++) irq_pending_model[q] = 1'b0;
   read_latency  = 20;
   write_latency = 12;
@@ -798,6 +818,7 @@ task automatic test_cpl_reset_waits();
   write_ready_pct = 70;
   hold_ends = 1'b0;
   release_ends();
+  /*verilator unroll_disable*/
   for (int q = 1; q <= 2; q++) begin
     written[q] = 0;
     ring_reset_queue(q);
