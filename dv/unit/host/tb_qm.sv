@@ -181,7 +181,7 @@ module tb_qm;
   endtask
 
   // Accepted CONFIG write: doorbells and ring state back to zero
-  task automatic ring_reset_queue(input int q);
+  task automatic ring_reset_queue_steps(input int q);
     @(negedge clk);
     qcfg.sq_tail[q]    = '0;
     qcfg.cq_head[q]    = '0;
@@ -197,8 +197,28 @@ module tb_qm;
     fetch_banned[q] = 1'b0;
   endtask
 
+  // Steps that wait run in a process of their own, and the task of the same name only
+  // hands them over. Inlined at each call, their waits were most of the compiled bench.
+  int ring_reset_queue_q;
+  int ring_resets_asked = 0;
+  int ring_resets_done = 0;
+
+  initial begin
+    forever begin
+      wait (ring_resets_asked != ring_resets_done);
+      ring_reset_queue_steps(ring_reset_queue_q);
+      ring_resets_done++;
+    end
+  end
+
+  task automatic ring_reset_queue(input int q);
+    ring_reset_queue_q = q;
+    ring_resets_asked++;
+    wait (ring_resets_done == ring_resets_asked);
+  endtask
+
   // Fill descriptors and ring the SQ doorbell, waiting for room in the ring
-  task automatic submit(input int q, input int count, input int error_slot = -1);
+  task automatic submit_steps(input int q, input int count, input int error_slot);
     /*verilator unroll_disable*/
     for (int n = 0; n < count; n++) begin
       int    slot;
@@ -220,6 +240,28 @@ module tb_qm;
     end
     @(negedge clk);
     qcfg.sq_tail[q] = ring_idx_t'(host_tail[q]);
+  endtask
+
+  int submit_q;
+  int submit_count;
+  int submit_error_slot;
+  int submits_asked = 0;
+  int submits_done = 0;
+
+  initial begin
+    forever begin
+      wait (submits_asked != submits_done);
+      submit_steps(submit_q, submit_count, submit_error_slot);
+      submits_done++;
+    end
+  end
+
+  task automatic submit(input int q, input int count, input int error_slot = -1);
+    submit_q = q;
+    submit_count = count;
+    submit_error_slot = error_slot;
+    submits_asked++;
+    wait (submits_done == submits_asked);
   endtask
 
   // HOST COMPLETION READER
@@ -626,7 +668,7 @@ module tb_qm;
   endtask
 
   // COMMON STEPS
-  task automatic reset_dut();
+  task automatic reset_dut_steps();
     @(negedge clk);
     rst_n = 1'b0;
     tamper = 1'b0;
@@ -655,8 +697,24 @@ module tb_qm;
     @(negedge clk);
   endtask
 
+  int resets_asked = 0;
+  int resets_done = 0;
+
+  initial begin
+    forever begin
+      wait (resets_asked != resets_done);
+      reset_dut_steps();
+      resets_done++;
+    end
+  end
+
+  task automatic reset_dut();
+    resets_asked++;
+    wait (resets_done == resets_asked);
+  endtask
+
   // Wait until every submitted job of the listed queues has its completion and the queue is IDLE
-  task automatic drain(input string what, input int limit = 20000);
+  task automatic drain_steps(input string what, input int limit);
     int start_cycle;
     bit busy;
     start_cycle = cycle;
@@ -677,6 +735,26 @@ module tb_qm;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       check(!irq_pending_model[q], $sformatf("interrupt of queue %0d never sent", q));
     end
+  endtask
+
+  string drain_what;
+  int drain_limit;
+  int drains_asked = 0;
+  int drains_done = 0;
+
+  initial begin
+    forever begin
+      wait (drains_asked != drains_done);
+      drain_steps(drain_what, drain_limit);
+      drains_done++;
+    end
+  end
+
+  task automatic drain(input string what, input int limit = 20000);
+    drain_what = what;
+    drain_limit = limit;
+    drains_asked++;
+    wait (drains_done == drains_asked);
   endtask
 
   task automatic wait_cycles(input int count);
