@@ -325,9 +325,9 @@ module tb_regs;
     return AXIL_ADDR_BITS'(page * 4096 + offset);
   endfunction
 
-  task automatic write_reg(input int page, input int offset, input logic [31:0] data,
-                           input logic [3:0] strb = 4'hF, input int aw_wait = 0,
-                           input int w_wait = 0, input int b_wait = 0);
+  task automatic write_reg_steps(input int page, input int offset, input logic [31:0] data,
+                                 input logic [3:0] strb, input int aw_wait, input int w_wait,
+                                 input int b_wait);
     fork
       begin
         repeat (aw_wait) @(negedge clk);
@@ -358,8 +358,44 @@ module tb_regs;
     s_axil_bready = 1'b0;
   endtask
 
-  task automatic read_reg(input int page, input int offset, output logic [31:0] data,
-                          input int r_wait = 0);
+  // Bus accesses run in a process of their own for each direction, and the tasks of
+  // the same name only hand them over. Inlined at each call, their waits were most of
+  // the compiled bench.
+  int write_reg_page;
+  int write_reg_offset;
+  logic [31:0] write_reg_data;
+  logic [3:0] write_reg_strb;
+  int write_reg_aw_wait;
+  int write_reg_w_wait;
+  int write_reg_b_wait;
+  int writes_asked = 0;
+  int writes_done = 0;
+
+  initial begin
+    forever begin
+      wait (writes_asked != writes_done);
+      write_reg_steps(write_reg_page, write_reg_offset, write_reg_data, write_reg_strb,
+                      write_reg_aw_wait, write_reg_w_wait, write_reg_b_wait);
+      writes_done++;
+    end
+  end
+
+  task automatic write_reg(input int page, input int offset, input logic [31:0] data,
+                           input logic [3:0] strb = 4'hF, input int aw_wait = 0,
+                           input int w_wait = 0, input int b_wait = 0);
+    write_reg_page = page;
+    write_reg_offset = offset;
+    write_reg_data = data;
+    write_reg_strb = strb;
+    write_reg_aw_wait = aw_wait;
+    write_reg_w_wait = w_wait;
+    write_reg_b_wait = b_wait;
+    writes_asked++;
+    wait (writes_done == writes_asked);
+  endtask
+
+  task automatic read_reg_steps(input int page, input int offset, output logic [31:0] data,
+                                input int r_wait);
     s_axil_arvalid = 1'b1;
     s_axil_araddr  = reg_addr(page, offset);
     while (!s_axil_arready) @(negedge clk);
@@ -375,6 +411,31 @@ module tb_regs;
     s_axil_rready = 1'b1;
     @(negedge clk);
     s_axil_rready = 1'b0;
+  endtask
+
+  int read_reg_page;
+  int read_reg_offset;
+  logic [31:0] read_reg_data;
+  int read_reg_r_wait;
+  int reads_asked = 0;
+  int reads_done = 0;
+
+  initial begin
+    forever begin
+      wait (reads_asked != reads_done);
+      read_reg_steps(read_reg_page, read_reg_offset, read_reg_data, read_reg_r_wait);
+      reads_done++;
+    end
+  end
+
+  task automatic read_reg(input int page, input int offset, output logic [31:0] data,
+                          input int r_wait = 0);
+    read_reg_page = page;
+    read_reg_offset = offset;
+    read_reg_r_wait = r_wait;
+    reads_asked++;
+    wait (reads_done == reads_asked);
+    data = read_reg_data;
   endtask
 
   task automatic expect_reg(input int page, input int offset, input logic [31:0] expected,
@@ -425,6 +486,7 @@ module tb_regs;
     expect_reg(0, QUEUE_BIND + 4 * 17, BIND_RESET, "QUEUE_BIND reset");
     expect_reg(0, FUNC_CAP + 4 * 40, 32'd16, "FUNC_CAP reset");
     expect_reg(0, KEY_BUSY, 32'd0, "KEY_BUSY reset");
+    /*verilator unroll_disable*/
     for (int offset = 0; offset < 32; offset += 4) begin
       if (offset == STATUS) continue;
       expect_reg(0, qoff(9, offset), 32'd0, "queue block reset");
@@ -763,6 +825,7 @@ module tb_regs;
   // SETS THAT MEET
   task automatic clear_counts();
     served.delete();
+    /*verilator unroll_disable*/
     for (int f = 0; f < NUM_FUNCS; f++) flr_done_count[f] = 0;
   endtask
 
@@ -935,6 +998,7 @@ module tb_regs;
     pulse_flr(~64'd1);
     wait_reset_idle();
     check(served.size() == 1 && served[0].funcs == ~64'd1 && !served[0].all, "set of every VF");
+    /*verilator unroll_disable*/
     for (int f = 1; f < NUM_FUNCS; f++) check(flr_done_count[f] == 1, $sformatf("flr_done[%0d]", f));
     check(worst_done <= 2000, $sformatf("worst flr_done after %0d cycles", worst_done));
     $display("regs: worst request to flr_done %0d cycles", worst_done);
