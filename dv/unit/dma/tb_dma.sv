@@ -93,7 +93,7 @@ module tb_dma;
     return fn_all ? '1 : fn_funcs;
   endfunction
 
-  task automatic tick();
+  task automatic tick_steps();
     bit kill_rise;
     @(negedge clk);
     mem.drive();
@@ -130,6 +130,7 @@ module tb_dma;
     unload.sample(kill_rise, fn_valid, set_funcs());
     if (fnrst.ack) begin
       if (!fn_valid) rep.fail("ack without a reset request");
+      /*verilator unroll_disable*/
       for (int func = 0; func < NUM_FUNCS; func++) begin
         if (set_funcs()[func] && mem.writes_open_user[func] != 0) begin
           rep.fail($sformatf(
@@ -152,6 +153,24 @@ module tb_dma;
     end
   endtask
 
+  // The cycle's steps run in a process of their own and tick only hands them over.
+  // Inlined at each call, they were most of the compiled bench.
+  int ticks_asked = 0;
+  int ticks_done = 0;
+
+  initial begin
+    forever begin
+      wait (ticks_asked != ticks_done);
+      tick_steps();
+      ticks_done++;
+    end
+  end
+
+  task automatic tick();
+    ticks_asked++;
+    wait (ticks_done == ticks_asked);
+  endtask
+
   task automatic run(int cycles);
     repeat (cycles) tick();
   endtask
@@ -168,6 +187,7 @@ module tb_dma;
     end
     run(50);
     if (!all_idle()) rep.fail("traffic did not drain");
+    /*verilator unroll_disable*/
     for (int id = 0; id < NUM_IDS; id++) begin
       if (stage_rd.id_busy[id]) rep.fail($sformatf("id_busy[%0d] high after the traffic", id));
     end
@@ -205,6 +225,7 @@ module tb_dma;
     r.id = id;
     r.raw = 0;
     if (bad_pct > 0) begin
+      /*verilator unroll_disable*/
       for (longint unsigned beat = r.first_beat(); beat <= r.last_beat(); beat += 16) begin
         if (rng.chance(bad_pct)) mem.bad[beat] = 1;
       end
@@ -239,6 +260,7 @@ module tb_dma;
   endtask
 
   task automatic case_raw_mixed();
+    /*verilator unroll_disable*/
     for (int n = 0; n < 400; n++) begin
       desc.pending.push_back(make_raw(DESC_BYTES, rng.range(0, 63)));
       cpl.pending.push_back(make_raw(CPL_BYTES, rng.range(0, 63)));
@@ -260,6 +282,7 @@ module tb_dma;
 
   task automatic case_errors();
     int read_errs = 0;
+    /*verilator unroll_disable*/
     for (int n = 0; n < 600; n++) begin
       stage.pending.push_back(make_field(rng.range(1, 8), rng.range(0, 63), 6));
       unload.pending.push_back(make_field(rng.range(1, 8), rng.range(0, 63), 6));
@@ -281,9 +304,11 @@ module tb_dma;
 
   task automatic case_void();
     int voids = 0;
+    /*verilator unroll_disable*/
     for (int n = 0; n < 1200; n++) begin
       stage.pending.push_back(make_field(rng.range(1, 4), rng.range(0, 63), 0));
     end
+    /*verilator unroll_disable*/
     for (int n = 0; n < 200; n++) desc.pending.push_back(make_raw(DESC_BYTES, rng.range(0, 63)));
     while (!(stage.idle() && desc.idle()) && mem.cycle < 400000) begin
       run(rng.range(20, 120));
@@ -303,6 +328,7 @@ module tb_dma;
 
   task automatic case_flr();
     int funcs[4] = '{2, 5, 9, 12};
+    /*verilator unroll_disable*/
     for (int n = 0; n < 300; n++) begin
       desc.pending.push_back(make_raw(DESC_BYTES, funcs[rng.range(0, 3)]));
       cpl.pending.push_back(make_raw(CPL_BYTES, funcs[rng.range(0, 3)]));
@@ -310,6 +336,7 @@ module tb_dma;
       unload.pending.push_back(make_field(rng.range(1, 8), funcs[rng.range(0, 3)], 0));
     end
     mem.w_ready_pct = 30;
+    /*verilator unroll_disable*/
     for (int round = 1; round < 4; round++) begin
       int target = funcs[round];
       int waited = 0;
@@ -337,8 +364,10 @@ module tb_dma;
   task automatic case_flr_cpl();
     int caught = 0;
     mem.w_ready_pct = 30;
+    /*verilator unroll_disable*/
     for (int target = 10; target < 17; target++) begin
       int waited = 0;
+      /*verilator unroll_disable*/
       for (int n = 0; n < 12; n++) cpl.pending.push_back(make_raw(CPL_BYTES, (n % 3 == 2) ? 20 : target));
       run(rng.range(5, 30));
       while (!(mem.writes_open_user[target] > 0 && cpl.presenting && cpl.cur.func == target) &&
@@ -375,6 +404,7 @@ module tb_dma;
     sets[0] = (64'd1 << 8) | (64'd1 << 30);
     sets[1] = (64'd1 << 3) | (64'd1 << 17) | (64'd1 << 63);
     sets[2] = (64'd1 << 41) | (64'd1 << 8);
+    /*verilator unroll_disable*/
     for (int n = 0; n < 300; n++) begin
       desc.pending.push_back(make_raw(DESC_BYTES, funcs[rng.range(0, 6)]));
       cpl.pending.push_back(make_raw(CPL_BYTES, funcs[rng.range(0, 6)]));
@@ -385,6 +415,7 @@ module tb_dma;
     mem.max_latency = 400;
     mem.w_ready_pct = 30;
     run(300);
+    /*verilator unroll_disable*/
     for (int round = 0; round < 3; round++) begin
       int waited = 0;
       int reads = 0;
@@ -392,6 +423,7 @@ module tb_dma;
       while (waited < 5000) begin
         reads  = 0;
         writes = 0;
+        /*verilator unroll_disable*/
         for (int func = 0; func < NUM_FUNCS; func++) begin
           if (sets[round][func]) begin
             reads += mem.reads_open_user[func];
@@ -409,6 +441,7 @@ module tb_dma;
 
     // The last set's functions ask again in the first cycle after its ack
     forbidden = '0;
+    /*verilator unroll_disable*/
     for (int n = 0; n < 20; n++) begin
       desc.pending.push_back(make_raw(DESC_BYTES, (n % 2 == 0) ? 41 : 8));
       cpl.pending.push_back(make_raw(CPL_BYTES, (n % 2 == 0) ? 8 : 41));
@@ -427,6 +460,7 @@ module tb_dma;
   // is low while it is low, and traffic offered in the first cycle after it
   // rises completes against fresh memory and client models.
   task automatic case_reset_mid();
+    /*verilator unroll_disable*/
     for (int n = 0; n < 100; n++) begin
       desc.pending.push_back(make_raw(DESC_BYTES, rng.range(0, 63)));
       cpl.pending.push_back(make_raw(CPL_BYTES, rng.range(0, 63)));
@@ -456,6 +490,7 @@ module tb_dma;
       end
     end
     rst_n = 1'b1;
+    /*verilator unroll_disable*/
     for (int n = 0; n < 50; n++) begin
       desc.pending.push_back(make_raw(DESC_BYTES, rng.range(0, 63)));
       cpl.pending.push_back(make_raw(CPL_BYTES, rng.range(0, 63)));
@@ -477,6 +512,7 @@ module tb_dma;
 
   // A VF set, then a PF set one cycle after its ack, with slow memory
   task automatic case_flr_set_pf();
+    /*verilator unroll_disable*/
     for (int n = 0; n < 80; n++) begin
       desc.pending.push_back(make_raw(DESC_BYTES, rng.range(0, 63)));
       cpl.pending.push_back(make_raw(CPL_BYTES, rng.range(0, 63)));
@@ -497,6 +533,7 @@ module tb_dma;
   endtask
 
   task automatic case_flr_all();
+    /*verilator unroll_disable*/
     for (int n = 0; n < 60; n++) begin
       desc.pending.push_back(make_raw(DESC_BYTES, rng.range(0, 63)));
       cpl.pending.push_back(make_raw(CPL_BYTES, rng.range(0, 63)));
@@ -520,6 +557,7 @@ module tb_dma;
     stage.present_pct = 100;
     unload.present_pct = 100;
     unload.data_pct = 100;
+    /*verilator unroll_disable*/
     for (int n = 0; n < 64; n++) begin
       request_t r = new();
       r.bytes = 16;
@@ -528,6 +566,7 @@ module tb_dma;
       r.id = 1 + n % 8;
       stage.pending.push_back(r);
     end
+    /*verilator unroll_disable*/
     for (int n = 0; n < 32; n++) begin
       request_t r = new();
       r.bytes = 16;
