@@ -7,9 +7,11 @@ DISPATCH_BUILD := $(BUILD)/dispatch
 # recompiled. Without it a mutant copy recompiles about two files and takes the
 # rest from ccache. Every file loads the 85 MB precompiled header, so the files
 # are kept large.
-DISPATCH_VFLAGS := --binary --timing --assert -O2 -Wno-fatal -j $(JOBS) --output-groups 0 --x-assign unique \
-                   --x-initial unique --output-split 20000 --unroll-stmts 2000 -fno-dfg \
-                   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+DISPATCH_VFLAGS := --cc --exe --main --timing --assert -O2 -Wno-fatal -j $(JOBS) --output-groups 0 \
+                   --x-assign unique --x-initial unique --output-split 20000 --unroll-stmts 2000 -fno-dfg
+# The files that hold only the initial-block coroutines are compiled at OPT_SLOW, which
+# took about a fifth off the build and added about a fifth to the run.
+DISPATCH_CFLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 DISPATCH_TB := $(DISPATCH_BUILD)/obj_tb/Vtb_dispatch
 DISPATCH_SOURCES := $(wildcard rtl/pkg/*.sv rtl/if/*.sv rtl/lib/*.sv rtl/host/msl_dispatch*.sv \
                     rtl/host/msl_keystore*.sv rtl/chk/msl_dispatch*.sv rtl/chk/msl_keystore*.sv \
@@ -27,6 +29,7 @@ $(DISPATCH_TB): $(DISPATCH_SOURCES) rtl/host/dispatch.f rtl/host/dispatch_chk.f
 	  --top-module tb_dispatch -Mdir $(DISPATCH_BUILD)/obj_tb -o Vtb_dispatch rtl/lint/verilator.vlt \
 	  -f dv/unit/dispatch/tb_dispatch.f -f rtl/lib/lib_chk.f -f rtl/host/dispatch.f -f rtl/host/dispatch_chk.f \
 	  dv/unit/dispatch/tb_engine_model.sv dv/unit/dispatch/tb_dispatch.sv
+	dv/unit/dispatch/build_bench.sh $(DISPATCH_BUILD)/obj_tb Vtb_dispatch $(JOBS) $(DISPATCH_CFLAGS)
 
 # A failed build removes the binary, so the tests report it instead of running a stale one
 dispatch-bench:
@@ -45,6 +48,7 @@ $(DISPATCH_ONE_TB): $(DISPATCH_SOURCES) rtl/host/dispatch.f rtl/host/dispatch_ch
 	  --top-module tb_dispatch -Mdir $(DISPATCH_BUILD)/obj_one -o Vtb_dispatch rtl/lint/verilator.vlt \
 	  -f dv/unit/dispatch/tb_dispatch.f -f rtl/lib/lib_chk.f -f rtl/host/dispatch.f -f rtl/host/dispatch_chk.f \
 	  dv/unit/dispatch/tb_engine_model.sv dv/unit/dispatch/tb_dispatch.sv
+	dv/unit/dispatch/build_bench.sh $(DISPATCH_BUILD)/obj_one Vtb_dispatch $(JOBS) $(DISPATCH_CFLAGS)
 
 dispatch-one-bench:
 	@mkdir -p $(DISPATCH_BUILD)

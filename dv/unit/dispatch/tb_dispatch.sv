@@ -447,6 +447,7 @@ module tb_dispatch #(
   end
 
   task automatic clear_ends();
+    /*verilator unroll_disable*/
     for (int i = 0; i < 16; i++) begin
       end_count[i] = 0;
       end_cycle[i] = 0;
@@ -454,29 +455,50 @@ module tb_dispatch #(
     ends_total = 0;
   endtask
 
-  // Drivers change inputs at the falling edge, away from the sampling edge
+  // JOB DRIVER
+  // One process offers every job and the tasks below only hand it over. Inlined at
+  // each call, the driver's waits were most of the compiled bench. Drivers change
+  // inputs at the falling edge, away from the sampling edge.
+  job_t offer_tag;
+  func_t offer_func;
+  desc_t offer_desc;
+  logic offer_now;
+  int offers_asked = 0;
+  int offers_done = 0;
+
+  initial begin
+    forever begin
+      wait (offers_asked != offers_done);
+      if (!offer_now) @(negedge clk);
+      job.job_valid = 1'b1;
+      job.job_tag   = offer_tag;
+      job.job_func  = offer_func;
+      job.job_queue = queue_t'(offer_func);
+      job.job_desc  = offer_desc;
+      while (!job.job_ready) @(negedge clk);
+      @(negedge clk);
+      job.job_valid = 1'b0;
+      offers_done++;
+    end
+  end
+
   task automatic submit(input job_t tag, input func_t func, input desc_t desc);
-    @(negedge clk);
-    job.job_valid = 1'b1;
-    job.job_tag   = tag;
-    job.job_func  = func;
-    job.job_queue = queue_t'(func);
-    job.job_desc  = desc;
-    while (!job.job_ready) @(negedge clk);
-    @(negedge clk);
-    job.job_valid = 1'b0;
+    offer_tag = tag;
+    offer_func = func;
+    offer_desc = desc;
+    offer_now = 1'b0;
+    offers_asked++;
+    wait (offers_done == offers_asked);
   endtask
 
   // The same from a falling edge already reached, so the job is offered in this cycle
   task automatic submit_now(input job_t tag, input func_t func, input desc_t desc);
-    job.job_valid = 1'b1;
-    job.job_tag   = tag;
-    job.job_func  = func;
-    job.job_queue = queue_t'(func);
-    job.job_desc  = desc;
-    while (!job.job_ready) @(negedge clk);
-    @(negedge clk);
-    job.job_valid = 1'b0;
+    offer_tag = tag;
+    offer_func = func;
+    offer_desc = desc;
+    offer_now = 1'b1;
+    offers_asked++;
+    wait (offers_done == offers_asked);
   endtask
 
   task automatic wait_end(input job_t tag, output logic timed_out);
@@ -517,49 +539,70 @@ module tb_dispatch #(
           "%0d sets, %0d dispatcher and %0d key store acks", sets_sent, dispatch_acks, key_acks));
   endtask
 
+  // One process drives every set, for the same reason as the job driver
+  logic [NUM_FUNCS-1:0] set_funcs;
+  logic [NUM_FUNCS-1:0] set_flr;
+  logic set_all;
+  int set_cycles;
+  int sets_asked = 0;
+  int sets_done = 0;
+
+  initial begin
+    forever begin
+      longint start;
+      logic   dispatch_done;
+      logic   key_done;
+      wait (sets_asked != sets_done);
+      check_set_acks();
+      @(negedge clk);
+      start = cycle;
+      dispatch_done = 1'b0;
+      key_done = 1'b0;
+      dispatch_ack_cycles = -1;
+      key_ack_cycles = -1;
+      sets_sent++;
+      fn_dispatch.valid = 1'b1;
+      fn_dispatch.funcs = set_all ? '1 : set_funcs;
+      fn_dispatch.flr = set_all ? '1 : set_flr & set_funcs;
+      fn_dispatch.all = set_all;
+      fn_key.valid = 1'b1;
+      fn_key.funcs = set_all ? '1 : set_funcs;
+      fn_key.flr = set_all ? '1 : set_flr & set_funcs;
+      fn_key.all = set_all;
+      // A registered source drops valid at the edge that ends the ack cycle
+      while (!(dispatch_done && key_done) && cycle - start < 5000) begin
+        logic dispatch_ack;
+        logic key_ack;
+        @(negedge clk);
+        dispatch_ack = fn_dispatch.ack;
+        key_ack = fn_key.ack;
+        if (dispatch_done) fn_dispatch.valid = 1'b0;
+        if (key_done) fn_key.valid = 1'b0;
+        if (dispatch_ack && !dispatch_done) begin
+          dispatch_done = 1'b1;
+          dispatch_ack_cycles = int'(cycle - start);
+        end
+        if (key_ack && !key_done) begin
+          key_done = 1'b1;
+          key_ack_cycles = int'(cycle - start);
+        end
+      end
+      @(negedge clk);
+      fn_dispatch.valid = 1'b0;
+      fn_key.valid = 1'b0;
+      set_cycles = int'(cycle - start);
+      sets_done++;
+    end
+  end
+
   task automatic function_reset_set(input logic [NUM_FUNCS-1:0] funcs, input logic [NUM_FUNCS-1:0] flr,
                                     input logic all, output int cycles);
-    longint start;
-    logic   dispatch_done;
-    logic   key_done;
-    check_set_acks();
-    @(negedge clk);
-    start = cycle;
-    dispatch_done = 1'b0;
-    key_done = 1'b0;
-    dispatch_ack_cycles = -1;
-    key_ack_cycles = -1;
-    sets_sent++;
-    fn_dispatch.valid = 1'b1;
-    fn_dispatch.funcs = all ? '1 : funcs;
-    fn_dispatch.flr = all ? '1 : flr & funcs;
-    fn_dispatch.all = all;
-    fn_key.valid = 1'b1;
-    fn_key.funcs = all ? '1 : funcs;
-    fn_key.flr = all ? '1 : flr & funcs;
-    fn_key.all = all;
-    // A registered source drops valid at the edge that ends the ack cycle
-    while (!(dispatch_done && key_done) && cycle - start < 5000) begin
-      logic dispatch_ack;
-      logic key_ack;
-      @(negedge clk);
-      dispatch_ack = fn_dispatch.ack;
-      key_ack = fn_key.ack;
-      if (dispatch_done) fn_dispatch.valid = 1'b0;
-      if (key_done) fn_key.valid = 1'b0;
-      if (dispatch_ack && !dispatch_done) begin
-        dispatch_done = 1'b1;
-        dispatch_ack_cycles = int'(cycle - start);
-      end
-      if (key_ack && !key_done) begin
-        key_done = 1'b1;
-        key_ack_cycles = int'(cycle - start);
-      end
-    end
-    @(negedge clk);
-    fn_dispatch.valid = 1'b0;
-    fn_key.valid = 1'b0;
-    cycles = int'(cycle - start);
+    set_funcs = funcs;
+    set_flr = flr;
+    set_all = all;
+    sets_asked++;
+    wait (sets_done == sets_asked);
+    cycles = set_cycles;
   endtask
 
   task automatic function_reset(input func_t func, input logic all, input logic flr,
@@ -703,63 +746,74 @@ module tb_dispatch #(
   endfunction
 
   // VERDICTS
-  int failures;
-  string fail_reason;
+  tb_verdict verdict = new();
 
   task automatic check(input logic ok, input string what);
-    if (!ok && failures == 0) fail_reason = what;
-    if (!ok) failures++;
+    verdict.check(ok, what);
   endtask
 
   task automatic begin_case();
-    failures = 0;
-    fail_reason = "";
+    verdict.clear();
   endtask
 
   task automatic end_case(input string name);
     if (conflict != '0) check(1'b0, "staging port touched a running context");
     wait_cycles(4);
     check_set_acks();
-    if (failures == 0) $display("TEST %s PASS", name);
-    else $display("TEST %s FAIL %s (%0d errors)", name, fail_reason, failures);
+    if (verdict.failures == 0) $display("TEST %s PASS", name);
+    else $display("TEST %s FAIL %s (%0d errors)", name, verdict.reason, verdict.failures);
   endtask
 
-  task automatic reset_all();
-    @(negedge clk);
-    rst_n = 1'b0;
-    tamper = 1'b0;
-    job.job_valid = 1'b0;
-    fn_dispatch.valid = 1'b0;
-    fn_key.valid = 1'b0;
-    key_cmd_valid = 1'b0;
-    solo_fn.valid = 1'b0;
-    solo_fn.funcs = '0;
-    solo_fn.flr = '0;
-    solo_fn.all = 1'b0;
-    solo_key.rsv_valid = 1'b0;
-    solo_key.cp_valid = 1'b0;
-    solo_key.ld_valid = 1'b0;
-    solo_key.ld_commit = 1'b0;
-    solo_key.ld_cancel = 1'b0;
-    rd_err_lo = '1;
-    rd_err_hi = '0;
-    wr_err_lo = '1;
-    wr_err_hi = '0;
-    rd_hold_id = -1;
-    wr_stall = 1'b0;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      ref_valid[s] = 1'b0;
-      ref_owner[s] = '0;
-      ref_size[s] = '0;
+  // One process resets the bench, as with the drivers above
+  int resets_asked = 0;
+  int resets_done = 0;
+
+  initial begin
+    forever begin
+      wait (resets_asked != resets_done);
+      @(negedge clk);
+      rst_n = 1'b0;
+      tamper = 1'b0;
+      job.job_valid = 1'b0;
+      fn_dispatch.valid = 1'b0;
+      fn_key.valid = 1'b0;
+      key_cmd_valid = 1'b0;
+      solo_fn.valid = 1'b0;
+      solo_fn.funcs = '0;
+      solo_fn.flr = '0;
+      solo_fn.all = 1'b0;
+      solo_key.rsv_valid = 1'b0;
+      solo_key.cp_valid = 1'b0;
+      solo_key.ld_valid = 1'b0;
+      solo_key.ld_commit = 1'b0;
+      solo_key.ld_cancel = 1'b0;
+      rd_err_lo = '1;
+      rd_err_hi = '0;
+      wr_err_lo = '1;
+      wr_err_hi = '0;
+      rd_hold_id = -1;
+      wr_stall = 1'b0;
+      /*verilator unroll_disable*/
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        ref_valid[s] = 1'b0;
+        ref_owner[s] = '0;
+        ref_size[s] = '0;
+      end
+      wait_cycles(5);
+      @(negedge clk);
+      rst_n = 1'b1;
+      clear_ends();
+      dispatch_acks = 0;
+      key_acks = 0;
+      sets_sent = 0;
+      while (!(key_scrub_done && ctx_scrub_done && solo_scrub_done)) @(posedge clk);
+      resets_done++;
     end
-    wait_cycles(5);
-    @(negedge clk);
-    rst_n = 1'b1;
-    clear_ends();
-    dispatch_acks = 0;
-    key_acks = 0;
-    sets_sent = 0;
-    while (!(key_scrub_done && ctx_scrub_done && solo_scrub_done)) @(posedge clk);
+  end
+
+  task automatic reset_all();
+    resets_asked++;
+    wait (resets_done == resets_asked);
   endtask
 
   `include "tb_dispatch_cases.svh"

@@ -49,6 +49,7 @@
     put_field(OPERAND_BASE, E_VALUE);
     put_field(OPERAND_BASE + 32, D_VALUE);
     passes = 0;
+    /*verilator unroll_disable*/
     for (int n = 0; n < 400; n++) begin
       desc_t d;
       func_t func;
@@ -67,6 +68,7 @@
         d = sign_desc(OPERAND_BASE, RESULT_BASE + 64 * (n % 4), 1'($urandom_range(1)),
                       slots[$urandom_range(slots.size()-1)]);
       end
+      /*verilator unroll_disable*/
       for (int m = $urandom_range(3); m > 0; m--) begin
         case ($urandom_range(10))
           0: d.opcode = opcodes[$urandom_range(opcodes.size()-1)];
@@ -341,15 +343,21 @@
     begin_case();
     reset_all();
     rd_ids.delete();
+    /*verilator unroll_disable*/
     for (int j = 0; j < 6; j++) begin
       put_field(OPERAND_BASE + 64 * j, e_with(8'h00, (j < 4) ? lengths[j] : 8'd0));
       put_field(OPERAND_BASE + 64 * j + 32, D_VALUE);
     end
+    /*verilator unroll_disable*/
     for (int j = 0; j < 6; j++) end_count[j] = 0;
+    /*verilator unroll_disable*/
     for (int j = 0; j < 4; j++) submit(job_t'(j), 1, sign_desc(OPERAND_BASE + 64 * j, RESULT_BASE + 64 * j, 1'b0, 0));
     wait_cycles(400);
+    /*verilator unroll_disable*/
     for (int j = 4; j < 6; j++) submit(job_t'(j), 2, sign_desc(OPERAND_BASE + 64 * j, RESULT_BASE + 64 * j, 1'b0, 0));
+    /*verilator unroll_disable*/
     for (int j = 0; j < 6; j++) wait_end(job_t'(j), timed_out);
+    /*verilator unroll_disable*/
     for (int i = 0; i < rd_ids.size(); i += 2) first_ids.push_back(rd_ids[i]);
     check(first_ids.size() == 6, $sformatf("%0d staged jobs, expected 6: %p", first_ids.size(), rd_ids));
 
@@ -360,6 +368,7 @@
       check(first_ids[4] == 4, $sformatf("job 4 staged on ID %0d, expected 4 (engine 1 ends first)", first_ids[4]));
       check(first_ids[5] == 6, $sformatf("job 5 staged on ID %0d, expected 6 (engine 2 next)", first_ids[5]));
     end
+    /*verilator unroll_disable*/
     for (int j = 0; j < 6; j++) begin
       expect_status(end_status_of[j], STS_SUCCESS, $sformatf("job %0d", j));
       check(get_field(RESULT_BASE + 64 * j + 32) == e_with(8'h00, (j < 4) ? lengths[j] : 8'd0),
@@ -371,8 +380,11 @@
     rd_ids.delete();
     put_field(OPERAND_BASE, E_VALUE);
     put_field(OPERAND_BASE + 32, D_VALUE);
+    /*verilator unroll_disable*/
     for (int j = 0; j < 16; j++) end_count[j] = 0;
+    /*verilator unroll_disable*/
     for (int j = 0; j < 16; j++) submit(job_t'(j), func_t'(j % 4), sign_desc(OPERAND_BASE, RESULT_BASE + 64 * j, 1'b0, 0));
+    /*verilator unroll_disable*/
     for (int j = 0; j < 16; j++) begin
       wait_end(job_t'(j), timed_out);
       expect_status(end_status_of[j], STS_SUCCESS, $sformatf("stream job %0d", j));
@@ -387,9 +399,11 @@
       longint start;
       longint busy_start;
       longint elapsed;
+      /*verilator unroll_disable*/
       for (int j = 0; j < 16; j++) end_count[j] = 0;
       start = cycle;
       busy_start = engine_busy_cycles;
+      /*verilator unroll_disable*/
       for (int j = 0; j < 48; j++) begin
         if (j >= 16) begin
           wait_end(job_t'(j % 16), timed_out);
@@ -398,6 +412,7 @@
         end
         submit(job_t'(j % 16), func_t'(j % 4), sign_desc(OPERAND_BASE + 64, RESULT_BASE, 1'b0, 0));
       end
+      /*verilator unroll_disable*/
       for (int j = 0; j < 16; j++) wait_end(job_t'(j), timed_out);
       elapsed = cycle - start;
       $display("MEASURE dispatch_engine_use_percent %0d (48 jobs of %0d cycles, %0d model engines)",
@@ -424,15 +439,19 @@
     put_field(OPERAND_BASE + 32, D_VALUE);
     put_field(OPERAND_BASE + 64, e_with(8'h00, 8'd100));
     put_field(OPERAND_BASE + 96, D_VALUE);
+    /*verilator unroll_disable*/
     for (int j = 0; j < 8; j++) end_count[j] = 0;
     submit(0, 1, sign_desc(OPERAND_BASE, RESULT_BASE, 1'b0, 0));
+    /*verilator unroll_disable*/
     for (int j = 1; j < 8; j++) submit(job_t'(j), 2, sign_desc(OPERAND_BASE + 64, RESULT_BASE + 64 * j, 1'b0, 0));
+    /*verilator unroll_disable*/
     for (int j = 1; j < 8; j++) begin
       wait_end(job_t'(j), timed_out);
       expect_status(end_status_of[j], STS_SUCCESS, $sformatf("medium job %0d", j));
       check(get_field(RESULT_BASE + 64 * j + 32) == e_with(8'h00, 8'd100), $sformatf("medium job %0d s", j));
     end
     check(end_count[0] == 0, "long job ended before the medium jobs");
+    /*verilator unroll_disable*/
     for (int i = 0; i < rd_ids.size(); i += 2) ids.push_back(rd_ids[i]);
     check(ids.size() == 8 && ids[7] != axi_id_t'(2), $sformatf("medium job staged behind the long job: %p", ids));
     wait_end(0, timed_out);
@@ -484,9 +503,11 @@
     put_field(DROP_RESULT + 32, '0);
 
     // Running on engine e, idle engines are taken in index order
+    /*verilator unroll_disable*/
     for (int e = 0; e < NUM_ENGINES; e++) begin
       reset_all();
       rd_ids.delete();
+      /*verilator unroll_disable*/
       for (int j = 0; j < NUM_ENGINES; j++) flr_submit(job_t'(j), (j == e) ? 3 : 4);
       wait_cycles(800);
       check(rd_ids.size() == 2 * NUM_ENGINES && rd_ids[2*e] == axi_id_t'(1 + 2 * e), $sformatf(
@@ -494,6 +515,7 @@
       check(eng_busy_view == '1, "not every engine running before the reset");
       function_reset(3, 1'b0, 1'b1, cycles);
       check(ctx_zeroed[e][0], $sformatf("context 0 of engine %0d not cleared by the ack", e));
+      /*verilator unroll_disable*/
       for (int j = 0; j < NUM_ENGINES; j++) if (j != e) flr_expect_done(job_t'(j));
       flr_expect_dropped(job_t'(e), $sformatf("running on engine %0d", e), cycles, worst);
     end
@@ -501,6 +523,7 @@
     // Staged and waiting for its engine
     reset_all();
     rd_ids.delete();
+    /*verilator unroll_disable*/
     for (int j = 0; j < NUM_ENGINES; j++) flr_submit(job_t'(j), 4);
     wait_cycles(100);
     flr_submit(8, 3);
@@ -510,11 +533,13 @@
     check(u_dispatch.ctx_ready[1], "staged job not ready on context 1");
     function_reset(3, 1'b0, 1'b1, cycles);
     check(ctx_zeroed[0][1], "staged context not cleared by the ack");
+    /*verilator unroll_disable*/
     for (int j = 0; j < NUM_ENGINES; j++) flr_expect_done(job_t'(j));
     flr_expect_dropped(8, "staged", cycles, worst);
 
     // Queued while every context is taken
     reset_all();
+    /*verilator unroll_disable*/
     for (int j = 0; j < 2 * NUM_ENGINES; j++) flr_submit(job_t'(j), 4);
     flr_submit(12, 3);
     flr_submit(13, 4);
@@ -522,6 +547,7 @@
     reads = rd_requests;
     check(u_dispatch.ctx_free == '0, "a context free while jobs are queued");
     function_reset(3, 1'b0, 1'b1, cycles);
+    /*verilator unroll_disable*/
     for (int j = 0; j < 2 * NUM_ENGINES; j++) flr_expect_done(job_t'(j));
     flr_expect_done(13);
     check(rd_requests == reads + 2, $sformatf("%0d operand reads after the reset, expected 2", rd_requests - reads));
@@ -529,6 +555,7 @@
 
     // PF FLR with jobs running, staged, staging and queued
     reset_all();
+    /*verilator unroll_disable*/
     for (int j = 0; j < 2 * NUM_ENGINES + 2; j++) flr_submit(job_t'(j), func_t'(4 + j % 3));
     wait_cycles(300);
     function_reset(0, 1'b1, 1'b1, cycles);
@@ -537,6 +564,7 @@
     check(u_dispatch.ctx_free == '1, "context still held after the PF reset");
     check(ctx_zeroed == '1, "context not cleared by the PF reset");
     wait_cycles(4000);
+    /*verilator unroll_disable*/
     for (int j = 0; j < 2 * NUM_ENGINES + 2; j++) begin
       check(end_count[j] == 0, $sformatf("job %0d ended after the PF reset", j));
     end
@@ -556,6 +584,7 @@
     reset_all();
     put_field(OPERAND_BASE, e_with(8'h00, 8'd20));
     put_field(OPERAND_BASE + 32, D_VALUE);
+    /*verilator unroll_disable*/
     for (int j = 0; j < 4; j++) end_count[j] = 0;
     submit(0, 3, sign_desc(OPERAND_BASE, RESULT_BASE, 1'b0, 0));
     submit(1, 4, sign_desc(OPERAND_BASE, RESULT_BASE + 64, 1'b0, 0));
@@ -597,6 +626,7 @@
     put_field(OPERAND_BASE + 96, D_VALUE);
     run_load(1, OPERAND_BASE + 32, 2, 64'h2, st);
     expect_status(st, STS_SUCCESS, "load before tamper");
+    /*verilator unroll_disable*/
     for (int j = 2; j < 5; j++) end_count[j] = 0;
     submit(2, 1, sign_desc(OPERAND_BASE, RESULT_BASE, 1'b0, 0));
     submit(3, 1, sign_desc(OPERAND_BASE, RESULT_BASE + 64, 1'b1, 2));
@@ -607,6 +637,7 @@
     wait_cycles(20);
     @(negedge clk);
     tamper = 1'b1;
+    /*verilator unroll_disable*/
     for (int j = 2; j < 5; j++) begin
       wait_end(job_t'(j), timed_out);
       expect_status(end_status_of[j], STS_TAMPER, $sformatf("job %0d in flight at tamper", j));
@@ -695,6 +726,7 @@
     check(solo_key.rsv_ok, $sformatf("solo slot %0d not reserved", slot));
     @(negedge clk);
     solo_key.rsv_valid = 1'b0;
+    /*verilator unroll_disable*/
     for (int w = 3; w >= 0; w--) begin
       solo_key.ld_valid  = 1'b1;
       solo_key.ld_slot   = slot;
@@ -737,6 +769,7 @@
     rows = 0;
     last_row_cycle = 0;
     revoked_on_row = 1'b0;
+    /*verilator unroll_disable*/
     for (int n = 0; n < 40; n++) begin
       @(posedge clk);
       if (solo_key.row_valid) begin
@@ -773,7 +806,9 @@
     reset_all();
     put_field(OPERAND_BASE + 32, D_VALUE);
     worst = 0;
+    /*verilator unroll_disable*/
     for (int round = 0; round < 2; round++) begin
+      /*verilator unroll_disable*/
       for (int s = 0; s < NUM_SLOTS; s++) begin
         run_load(job_t'(s), OPERAND_BASE + 32, slot_t'(s), 64'h2, st);
         expect_status(st, STS_SUCCESS, $sformatf("load slot %0d", s));
@@ -860,6 +895,7 @@
     /*verilator no_inline_task*/
     big_t result;
     result = '0;
+    /*verilator unroll_disable*/
     for (int i = 0; i < bytes; i++) result[8*i+:8] = value;
     return result;
   endfunction
@@ -874,6 +910,7 @@
     /*verilator no_inline_task*/
     big_t value;
     value = '0;
+    /*verilator unroll_disable*/
     for (int i = 0; i < bytes; i++) value[8*i+:8] = seed + 8'(7 * i);
     value[15:0] = 16'h0100;
     return value;
@@ -904,6 +941,7 @@
                          output int engine);
     logic timed_out;
     int starts_before[NUM_ENGINES];
+    /*verilator unroll_disable*/
     for (int e = 0; e < NUM_ENGINES; e++) starts_before[e] = eng_starts[e];
     end_count[tag] = 0;
     submit(tag, func, d);
@@ -911,6 +949,7 @@
     check(!timed_out, $sformatf("job %0d (op %02x size %02x) never ended", tag, d.opcode, d.size));
     status = end_status_of[tag];
     engine = -1;
+    /*verilator unroll_disable*/
     for (int e = 0; e < NUM_ENGINES; e++) if (eng_starts[e] != starts_before[e]) engine = e;
   endtask
 
@@ -968,6 +1007,7 @@
       OP_KEYGEN: fields = 0;
       default: fields = 2;
     endcase
+    /*verilator unroll_disable*/
     for (int k = 0; k < fields; k++) begin
       value[k] = pattern(l, 8'(16 * k + 3));
       // Below the bound, with the top bits set where the bound allows
@@ -983,6 +1023,7 @@
     writes_before = wr_requests;
     run_job(tag, 1, d, st, engine);
     expect_status(st, STS_SUCCESS, what);
+    /*verilator unroll_disable*/
     for (int k = 0; k < fields; k++)
       expect_staged(engine, EC_IN_BASE + EC_FIELD_STRIDE * k, value[k], words, EC_FIELD_STRIDE,
                     $sformatf("%s input field %0d", what, k));
@@ -1011,14 +1052,21 @@
     begin_case();
     reset_all();
     tag = 0;
+    /*verilator unroll_disable*/
     for (int z = 0; z < 3; z++) begin
       big_t slot_key;
       slot_key = curve_n(sizes[z]) - big_t'(5 + z);
       load_key(job_t'(tag++), sizes[z], slot_t'(10 + z), slot_key, 64'h2, STS_SUCCESS);
+      /*verilator unroll_disable*/
       for (int o = 0; o < 4; o++) begin
         if (ops[o] == OP_KEYGEN && sizes[z] == 8'h01) continue;
-        ec_job(job_t'(tag++), ops[o], sizes[z], 1'b0, '0, '0);
-        if (ops[o] != OP_VERIFY) ec_job(job_t'(tag++), ops[o], sizes[z], 1'b1, slot_t'(10 + z), slot_key);
+        // Inline key first, then the slot key, from one call site
+        /*verilator unroll_disable*/
+        for (int in_slot = 0; in_slot < 2; in_slot++) begin
+          if (in_slot == 1 && ops[o] == OP_VERIFY) continue;
+          ec_job(job_t'(tag++), ops[o], sizes[z], in_slot == 1, (in_slot == 1) ? slot_t'(10 + z) : '0,
+                 (in_slot == 1) ? slot_key : '0);
+        end
       end
     end
     check(wr_pad_dirty == 0, $sformatf("%0d nonzero bytes in the padding of result fields", wr_pad_dirty));
@@ -1037,6 +1085,7 @@
     int writes_before;
     l = field_len(size);
     fields = (op == OP_VERIFY) ? 5 : (op == OP_DH) ? 3 : 2;
+    /*verilator unroll_disable*/
     for (int k = 0; k < fields; k++) begin
       big_t base_value;
       base_value = (op == OP_DH && k < 2) ? curve_p(size) - big_t'(9) : curve_n(size) - big_t'(9);
@@ -1092,6 +1141,7 @@
     begin_case();
     reset_all();
     tag = 0;
+    /*verilator unroll_disable*/
     for (int z = 0; z < 3; z++) begin
       logic [7:0] size;
       big_t n;
@@ -1113,6 +1163,7 @@
       end
 
       // Verify: 0 < r < n and 0 < s < n
+      /*verilator unroll_disable*/
       for (int k = 1; k <= 2; k++) begin
         add_range(OP_VERIFY, size, k, '0, STS_INVALID_INPUT, $sformatf("size %0d verify field %0d = 0", z, k));
         add_range(OP_VERIFY, size, k, big_t'(1), STS_SUCCESS, $sformatf("size %0d verify field %0d = 1", z, k));
@@ -1121,6 +1172,7 @@
       end
 
       // Point coordinates: below p, zero allowed. A P-521 field holds x + p.
+      /*verilator unroll_disable*/
       for (int k = 0; k < 2; k++) begin
         add_range(OP_DH, size, k, big_t'(16'h0100), STS_SUCCESS, $sformatf("size %0d ECDH coordinate %0d small", z, k));
         add_range(OP_DH, size, k, p - 1, STS_SUCCESS, $sformatf("size %0d ECDH coordinate %0d = p - 1", z, k));
@@ -1164,6 +1216,7 @@
     int engine;
     begin_case();
     reset_all();
+    /*verilator unroll_disable*/
     for (int i = 0; i < 32; i++) begin
       u[8*i+:8] = 8'(8'h91 + 13 * i);
       k[8*i+:8] = 8'(8'h27 + 29 * i);
@@ -1216,6 +1269,7 @@
     int bits;
     bits = 8 * field_len(size);
     n = '0;
+    /*verilator unroll_disable*/
     for (int i = 0; i < bits / 8; i++) n[8*i+:8] = 8'(seed + 8'(11 * i));
     n[bits-1] = 1'b1;
     n[0] = 1'b1;
@@ -1283,8 +1337,10 @@
     lengths = '{h, h, h, h, h, s, h, h, s, 1, 1, 1, 1};
     image = new[7 * h + 2 * s + 4];
     at = 0;
+    /*verilator unroll_disable*/
     for (int v = 0; v < 13; v++) begin
       values[v] = '0;
+      /*verilator unroll_disable*/
       for (int w = 0; w < lengths[v]; w++) begin
         logic [63:0] word;
         word = {8'(v + 1), 8'hC0, 16'(w), 32'h0BAD_F00D ^ 32'(v * 977 + w)};
@@ -1308,6 +1364,7 @@
     check(key_store.rsv_ok, $sformatf("bench could not reserve slot %0d", slot));
     @(negedge clk);
     bench_rsv_valid = 1'b0;
+    /*verilator unroll_disable*/
     for (int w = 0; w < image.size(); w++) begin
       bench_ld_valid  = 1'b1;
       bench_ld_slot   = slot;
@@ -1335,6 +1392,7 @@
     begin_case();
     reset_all();
     tag = 0;
+    /*verilator unroll_disable*/
     for (int z = 0; z < 3; z++) begin
       logic [7:0] size;
       big_t n;

@@ -39,6 +39,22 @@ package tb_dispatch_pkg;
     endfunction
   endclass
 
+  // Failures of the case in progress, kept in a class for the same reason
+  class tb_verdict;
+    int failures;
+    string reason;
+
+    function void check(input logic ok, input string what);
+      if (!ok && failures == 0) reason = what;
+      if (!ok) failures++;
+    endfunction
+
+    function void clear();
+      failures = 0;
+      reason = "";
+    endfunction
+  endclass
+
   // Words base .. base + count - 1 of a context snapshot
   function automatic big_t snap_value(input logic [63:0] snap[1024], input int base,
                                       input int count);

@@ -29,8 +29,10 @@
     fields[0] = modulus_of(size, seed);
     fields[0][15:0] = control;
     fields[1] = big_t'(32'h0001_0001);
+    /*verilator unroll_disable*/
     for (int v = 2; v < 7; v++) begin
       fields[v] = '0;
+      /*verilator unroll_disable*/
       for (int w = 0; w < s / 2; w++) fields[v][64*w+:64] = {8'(v), seed, 16'(w), 32'h5EC0_0000 ^ 32'(v * 613 + w)};
     end
   endfunction
@@ -42,6 +44,7 @@
     host.put_value(LOAD_BASE, fields[0], l);
     host.put_value(LOAD_BASE + l, fields[1], 4);
     at = LOAD_BASE + l + 4;
+    /*verilator unroll_disable*/
     for (int v = 2; v < 7; v++) begin
       host.put_value(at, fields[v], l / 2);
       at += l / 2;
@@ -54,6 +57,7 @@
     /*verilator no_inline_task*/
     int s;
     s = field_len(size) / 8;
+    /*verilator unroll_disable*/
     for (int v = 0; v < 13; v++) values[v] = '0;
     values[0] = fields[2];
     values[1] = fields[3];
@@ -61,12 +65,15 @@
     values[3] = fields[5];
     values[4] = fields[6];
     values[5] = fields[0];
+    /*verilator unroll_disable*/
     for (int w = 0; w < s / 2; w++) begin
       values[6][64*w+:64] = load_word(4, w);
       values[7][64*w+:64] = load_word(5, w);
     end
+    /*verilator unroll_disable*/
     for (int w = 0; w < s; w++) values[8][64*w+:64] = load_word(3, w);
     values[9] = fields[1];
+    /*verilator unroll_disable*/
     for (int k = 0; k < 3; k++) values[10+k] = big_t'(load_word(k, 0));
   endfunction
 
@@ -86,12 +93,14 @@
     int s;
     string error;
     s = field_len(size) / 8;
+    /*verilator unroll_disable*/
     for (int v = 0; v < 7; v++) begin
       int words;
       words = (v == 0) ? s : (v == 1) ? 1 : s / 2;
       error = staged_error(snap, places[v], fields[v], words, words + 1, $sformatf("%s field %0d", what, v));
       if (error != "") return error;
     end
+    /*verilator unroll_disable*/
     for (int a = 146; a < 152; a++) begin
       if (snap[a] != '0) return $sformatf("%s: context word %0d not zero at start", what, a);
     end
@@ -111,6 +120,7 @@
     int s;
     string error;
     s = field_len(size) / 8;
+    /*verilator unroll_disable*/
     for (int v = 0; v < 13; v++) begin
       int words;
       words = (v == 5 || v == 8) ? s : (v >= 9) ? 1 : s / 2;
@@ -155,6 +165,7 @@
     start = cycle;
     while (!(&u_dispatch.ctx_free) && cycle - start < 5000) @(posedge clk);
     check(&u_dispatch.ctx_free, $sformatf("%s: contexts not free", what));
+    /*verilator unroll_disable*/
     for (int e = 0; e < NUM_ENGINES; e++)
       check(ctx_zeroed[e] == '1, $sformatf("%s: engine %0d context not zeroized", what, e));
   endtask
@@ -190,12 +201,14 @@
     int engine;
     rsa_load_input(size, 8'(tag + 7 * slot), control, fields);
     put_rsa_input(memory, size, fields);
+    /*verilator unroll_disable*/
     for (int e = 0; e < NUM_ENGINES; e++) starts_before[e] = eng_starts[e];
     submit_rsa_load(tag, size, slot);
     wait_end(tag, timed_out);
     check(!timed_out, $sformatf("%s never ended", what));
     expect_status(end_status_of[tag], want, what);
     engine = -1;
+    /*verilator unroll_disable*/
     for (int e = 0; e < NUM_ENGINES; e++) if (eng_starts[e] != starts_before[e]) engine = e;
     expect_load_staged(engine, size, fields, what);
     if (want == STS_SUCCESS) begin
@@ -217,6 +230,7 @@
     logic [7:0] sizes[3] = '{8'h04, 8'h05, 8'h06};
     begin_case();
     reset_all();
+    /*verilator unroll_disable*/
     for (int z = 0; z < 3; z++) begin
       slot_t slot;
       slot = slot_t'(20 + z);
@@ -233,6 +247,7 @@
         big_t fields[7];
         int starts;
         starts = 0;
+        /*verilator unroll_disable*/
         for (int e = 0; e < NUM_ENGINES; e++) starts += eng_starts[e];
         rsa_load_input(sizes[z], 8'h44, 16'h0101, fields);
         put_rsa_input(memory, sizes[z], fields);
@@ -242,6 +257,7 @@
         wait_end(8, timed_out);
         check(!timed_out, "RSA KEY_LOAD with a bus error never ended");
         expect_status(end_status_of[8], STS_DMA_ERROR, $sformatf("RSA KEY_LOAD size %0d with a bus error", z));
+        /*verilator unroll_disable*/
         for (int e = 0; e < NUM_ENGINES; e++) starts -= eng_starts[e];
         check(starts == 0, "RSA KEY_LOAD with a bus error started an engine");
         rd_err_lo = '1;
@@ -308,8 +324,10 @@
     if (stop == STOP_TAMPER) begin
       @(negedge clk);
       tamper = 1'b0;
+      /*verilator unroll_disable*/
       for (int s = 0; s < NUM_SLOTS; s++) ref_valid[s] = 1'b0;
     end
+    /*verilator unroll_disable*/
     for (int s = 0; s < NUM_SLOTS; s++) begin
       if (stop == STOP_PF_FLR || (stop == STOP_TARGET_FLR && ref_owner[s][TARGET_FUNC])
           || (stop == STOP_TARGET_SET && |(ref_owner[s] & TARGET_SET_FLR))
@@ -326,8 +344,11 @@
     string stop_names[4] = '{"enable fall", "PF FLR", "tamper", "FLR of a target function"};
     begin_case();
     reset_all();
+    /*verilator unroll_disable*/
     for (int z = 0; z < 3; z++) begin
+      /*verilator unroll_disable*/
       for (int k = 0; k < 4; k++) begin
+        /*verilator unroll_disable*/
         for (int c = 0; c < 2; c++) begin
           rsa_load_stopped(job_t'(8 * c), sizes[z], slot_t'(8 * z + 2 * k + c), 1'(c), load_stop_e'(k),
                            $sformatf("RSA KEY_LOAD size %0d, %s during the %s", z, stop_names[k], c ? "slot write" : "program"));

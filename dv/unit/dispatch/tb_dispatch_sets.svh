@@ -42,6 +42,7 @@
     job_t after;
     begin_case();
     worst = 0;
+    /*verilator unroll_disable*/
     for (int round = 0; round < 2; round++) begin
       reset_all();
       put_field(OPERAND_BASE, e_with(8'h00, 8'd40));
@@ -50,8 +51,10 @@
       put_field(DROP_RESULT + 32, '0);
 
       // Running, then staged behind them, then queued
+      /*verilator unroll_disable*/
       for (int j = 0; j < NUM_ENGINES; j++) set_submit(job_t'(j), (j == 0) ? SET_FIRST : (j == 1) ? SET_SECOND : 4);
       wait_cycles(800);
+      /*verilator unroll_disable*/
       for (int j = 0; j < NUM_ENGINES; j++)
       set_submit(job_t'(NUM_ENGINES + j), (j == 0) ? SET_SECOND : (j == 1) ? SET_FIRST : 4);
       set_submit(job_t'(2 * NUM_ENGINES), SET_FIRST);
@@ -61,6 +64,7 @@
       held = '0;
       running_on = '0;
       staged_on = '0;
+      /*verilator unroll_disable*/
       for (int i = 0; i < NUM_CONTEXTS; i++) begin
         if (!u_dispatch.ctx_free[i] && SET_BOTH[u_dispatch.ctx_job[i].func]) begin
           held[i] = 1'b1;
@@ -77,6 +81,7 @@
       function_reset_set(SET_BOTH, (round == 0) ? SET_BOTH : (NUM_FUNCS'(1) << SET_FIRST), 1'b0, cycles);
       expect_set_ack($sformatf("two functions, round %0d", round));
       if (dispatch_ack_cycles > worst) worst = dispatch_ack_cycles;
+      /*verilator unroll_disable*/
       for (int i = 0; i < NUM_CONTEXTS; i++)
       if (held[i]) check(ctx_zeroed[i/NUM_CTX][i%NUM_CTX], $sformatf("context %0d of the set not cleared", i));
 
@@ -87,8 +92,10 @@
       put_field(RESULT_BASE + 64 * after + 32, '0);
       submit_now(after, SET_FIRST, sign_desc(OPERAND_BASE, RESULT_BASE + 64 * after, 1'b0, 0));
 
+      /*verilator unroll_disable*/
       for (int j = 0; j < 2 * NUM_ENGINES + 2; j++) if (!set_job(j)) flr_expect_done(job_t'(j));
       flr_expect_done(after);
+      /*verilator unroll_disable*/
       for (int j = 0; j < 2 * NUM_ENGINES + 2; j++)
       if (set_job(j)) check(end_count[j] == 0, $sformatf("job %0d of the set ended", j));
       check(get_field(DROP_RESULT) == '0 && get_field(DROP_RESULT + 32) == '0, "a job of the set wrote a result");
@@ -118,15 +125,19 @@
 
     @(negedge clk);
     wr_stall = 1'b1;
+    /*verilator unroll_disable*/
     for (int j = 0; j < 2 * NUM_ENGINES + 2; j++) end_count[j] = 0;
     submit(0, 4, sign_desc(OPERAND_BASE + 64, RESULT_BASE, 1'b0, 0));
+    /*verilator unroll_disable*/
     for (int j = 1; j < NUM_ENGINES; j++)
     submit(job_t'(j), func_t'(4 + j % 3), sign_desc(OPERAND_BASE, RESULT_BASE + 64 * j, 1'b0, 0));
     wait_cycles(300);
+    /*verilator unroll_disable*/
     for (int j = NUM_ENGINES; j < 2 * NUM_ENGINES - 1; j++)
     submit(job_t'(j), func_t'(4 + j % 3), sign_desc(OPERAND_BASE, RESULT_BASE + 64 * j, 1'b0, 0));
     wait_cycles(300);
     rd_latency = 100_000;
+    /*verilator unroll_disable*/
     for (int j = 2 * NUM_ENGINES - 1; j < 2 * NUM_ENGINES + 2; j++)
     submit(job_t'(j), func_t'(4 + j % 3), sign_desc(OPERAND_BASE, RESULT_BASE + 64 * j, 1'b0, 0));
 
@@ -161,6 +172,7 @@
     end_count[14] = 0;
     submit_now(14, 4, sign_desc(OPERAND_BASE, RESULT_BASE + 64 * 14, 1'b0, 0));
     flr_expect_done(14);
+    /*verilator unroll_disable*/
     for (int j = 0; j < 2 * NUM_ENGINES + 2; j++)
     check(end_count[j] == 0, $sformatf("job %0d ended after the PF FLR", j));
     void_tail = 40;
@@ -173,7 +185,9 @@
   task automatic case_rsa_load_sets();
     begin_case();
     reset_all();
+    /*verilator unroll_disable*/
     for (int k = 0; k < 2; k++) begin
+      /*verilator unroll_disable*/
       for (int c = 0; c < 2; c++) begin
         rsa_load_stopped(job_t'(8 * c), 8'h04, slot_t'(2 * k + c), 1'(c), (k == 0) ? STOP_TARGET_SET : STOP_TARGET_DISABLED,
                          $sformatf("RSA KEY_LOAD, %s during the %s", (k == 0) ? "set with its target" : "set disabling its target",
@@ -199,6 +213,7 @@
     begin_case();
     reset_all();
     put_field(OPERAND_BASE + 32, D_VALUE);
+    /*verilator unroll_disable*/
     for (int s = 0; s < 6; s++) begin
       run_load(job_t'(s), OPERAND_BASE + 32, slot_t'(s), owners[s], st);
       expect_status(st, STS_SUCCESS, $sformatf("load slot %0d", s));

@@ -1,0 +1,38 @@
+#!/usr/bin/env bash
+set -eu
+dir=$1
+prefix=$2
+jobs=$3
+shift 3
+
+# FILE LISTS
+# A root file is moved when every function it defines is a coroutine of an initial
+# block or a trigger helper. Those run once per bench event, not once per cycle, and
+# cost about 40 % less to compile at -O0.
+cd "$dir"
+moved=()
+for file in "$prefix"___024root__[0-9]*.cpp; do
+  [ -e "$file" ] || continue
+  others=$(grep -o "^[A-Za-z].* ${prefix}___024root___[A-Za-z0-9_]*(" "$file" \
+    | grep -v -E "___(eval_initial__TOP__Vtiming|_VbeforeTrig_)" || true)
+  defined=$(grep -c "^[A-Za-z].* ${prefix}___024root___[A-Za-z0-9_]*(" "$file" || true)
+  if [ -z "$others" ] && [ "$defined" -gt 0 ]; then
+    moved+=("${file%.cpp}")
+  fi
+done
+
+fast=()
+slow=()
+while read -r name; do
+  case " ${moved[*]} " in
+    *" $name "*) slow+=("$name") ;;
+    *) fast+=("$name") ;;
+  esac
+done < <(sed -n '/^VM_CLASSES_FAST += /,/^$/p' "${prefix}_classes.mk" | sed -n 's/^  \([^ ]*\) \\$/\1/p')
+while read -r name; do
+  slow+=("$name")
+done < <(sed -n '/^VM_CLASSES_SLOW += /,/^$/p' "${prefix}_classes.mk" | sed -n 's/^  \([^ ]*\) \\$/\1/p')
+
+# BUILD
+echo "${#moved[@]} coroutine files at the slow level: ${moved[*]}"
+make -f "$prefix.mk" -j "$jobs" VM_CLASSES_FAST="${fast[*]}" VM_CLASSES_SLOW="${slow[*]}" "$@"
