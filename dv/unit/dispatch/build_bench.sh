@@ -9,10 +9,12 @@ shift 3
 # A root file is moved when every function it defines is a coroutine of an initial
 # block or a trigger helper. Those run once per bench event, not once per cycle, and
 # cost about 40 % less to compile at -O0.
+# Grouped output files include the root files, so nothing is moved from a grouped build.
 cd "$dir"
 moved=()
 for file in "$prefix"___024root__[0-9]*.cpp; do
   [ -e "$file" ] || continue
+  grep -q "_vm_classes_" "${prefix}_classes.mk" && break
   others=$(grep -o "^[A-Za-z].* ${prefix}___024root___[A-Za-z0-9_]*(" "$file" \
     | grep -v -E "___(eval_initial__TOP__Vtiming|_VbeforeTrig_)" || true)
   defined=$(grep -c "^[A-Za-z].* ${prefix}___024root___[A-Za-z0-9_]*(" "$file" || true)
