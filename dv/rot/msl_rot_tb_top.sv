@@ -171,10 +171,12 @@ module msl_rot_tb_top;
   int              key_hits = 0;
 
   function automatic void add_secret_bytes(input byte unsigned bytes[$]);
+    /*verilator unroll_disable*/
     for (int i = 0; i + KEY_WINDOW <= bytes.size(); i++) begin
       bit [63:0] forward;
       bit [63:0] backward;
       int ones;
+      /*verilator unroll_disable*/
       for (int k = 0; k < KEY_WINDOW; k++) forward[8*(KEY_WINDOW-1-k)+:8] = bytes[i+k];
       ones = $countones(forward);
       backward = {<<8{forward}};
@@ -187,6 +189,7 @@ module msl_rot_tb_top;
 
   function automatic void add_secret(input bit [255:0] value);
     byte unsigned bytes[$];
+    /*verilator unroll_disable*/
     for (int i = 31; i >= 0; i--) bytes.push_back(value[8*i+:8]);
     add_secret_bytes(bytes);
   endfunction
@@ -195,6 +198,7 @@ module msl_rot_tb_top;
   function automatic void search_pair(input bit [31:0] first, input bit [31:0] second,
                                       input int addr);
     bit [63:0] window;
+    /*verilator unroll_disable*/
     for (int k = 0; k < 4; k++) begin
       window[8*(7-k)+:8] = first[8*k+:8];
       window[8*(3-k)+:8] = second[8*k+:8];
@@ -252,19 +256,28 @@ module msl_rot_tb_top;
 
   // REGISTER PORT DRIVER
   // Valid is driven and ready is sampled at the falling edge, so every
-  // handshake happens at the following rising edge.
-  task automatic axil_write(input int addr, input bit [31:0] data, input bit [3:0] strb,
-                            output bit [1:0] resp);
+  // handshake happens at the following rising edge. One process makes every
+  // access and the tasks below only hand it over, because inlined at each call
+  // the driver's waits were most of the compiled bench.
+  int         access_addr;
+  bit         access_write;
+  bit  [31:0] access_data;
+  bit  [ 3:0] access_strb;
+  bit  [ 1:0] access_resp;
+  int         accesses_asked = 0;
+  int         accesses_done = 0;
+
+  task automatic drive_write();
     bit aw_done = 0;
     bit w_done = 0;
     bit aw_now, w_now, b_now;
     int guard = 0;
     @(negedge clk);
     s_axil_awvalid = 1'b1;
-    s_axil_awaddr  = ROT_AXIL_ADDR_BITS'(addr);
+    s_axil_awaddr  = ROT_AXIL_ADDR_BITS'(access_addr);
     s_axil_wvalid  = 1'b1;
-    s_axil_wdata   = data;
-    s_axil_wstrb   = strb;
+    s_axil_wdata   = access_data;
+    s_axil_wstrb   = access_strb;
     while (!(aw_done && w_done)) begin
       aw_now = s_axil_awvalid && s_axil_awready;
       w_now  = s_axil_wvalid && s_axil_wready;
@@ -278,7 +291,7 @@ module msl_rot_tb_top;
         s_axil_wvalid = 1'b0;
       end
       if (++guard > 1000) begin
-        msl_tb_report::error($sformatf("write 0x%04x not accepted", addr));
+        msl_tb_report::error($sformatf("write 0x%04x not accepted", access_addr));
         s_axil_awvalid = 1'b0;
         s_axil_wvalid  = 1'b0;
         return;
@@ -287,27 +300,27 @@ module msl_rot_tb_top;
     s_axil_bready = 1'b1;
     do begin
       b_now = s_axil_bvalid;
-      resp  = s_axil_bresp;
+      access_resp = s_axil_bresp;
       @(negedge clk);
       if (++guard > 2000) begin
-        msl_tb_report::error($sformatf("write 0x%04x gets no response", addr));
+        msl_tb_report::error($sformatf("write 0x%04x gets no response", access_addr));
         break;
       end
     end while (!b_now);
     s_axil_bready = 1'b0;
   endtask
 
-  task automatic axil_read(input int addr, output bit [31:0] data, output bit [1:0] resp);
+  task automatic drive_read();
     bit ar_now, r_now;
     int guard = 0;
     @(negedge clk);
     s_axil_arvalid = 1'b1;
-    s_axil_araddr  = ROT_AXIL_ADDR_BITS'(addr);
+    s_axil_araddr  = ROT_AXIL_ADDR_BITS'(access_addr);
     do begin
       ar_now = s_axil_arready;
       @(negedge clk);
       if (++guard > 1000) begin
-        msl_tb_report::error($sformatf("read 0x%04x not accepted", addr));
+        msl_tb_report::error($sformatf("read 0x%04x not accepted", access_addr));
         s_axil_arvalid = 1'b0;
         return;
       end
@@ -316,15 +329,47 @@ module msl_rot_tb_top;
     s_axil_rready  = 1'b1;
     do begin
       r_now = s_axil_rvalid;
-      data  = s_axil_rdata;
-      resp  = s_axil_rresp;
+      access_data = s_axil_rdata;
+      access_resp = s_axil_rresp;
       @(negedge clk);
       if (++guard > 2000) begin
-        msl_tb_report::error($sformatf("read 0x%04x gets no response", addr));
+        msl_tb_report::error($sformatf("read 0x%04x gets no response", access_addr));
         break;
       end
     end while (!r_now);
     s_axil_rready = 1'b0;
+  endtask
+
+  initial begin
+    forever begin
+      wait (accesses_asked != accesses_done);
+      if (access_write) drive_write();
+      else drive_read();
+      accesses_done++;
+    end
+  end
+
+  task automatic axil_write(input int addr, input bit [31:0] data, input bit [3:0] strb,
+                            output bit [1:0] resp);
+    access_addr = addr;
+    access_write = 1'b1;
+    access_data = data;
+    access_strb = strb;
+    access_resp = 2'b00;
+    accesses_asked++;
+    wait (accesses_done == accesses_asked);
+    resp = access_resp;
+  endtask
+
+  task automatic axil_read(input int addr, output bit [31:0] data, output bit [1:0] resp);
+    access_addr = addr;
+    access_write = 1'b0;
+    access_data = '0;
+    access_resp = 2'b00;
+    accesses_asked++;
+    wait (accesses_done == accesses_asked);
+    data = access_data;
+    resp = access_resp;
   endtask
 
   task automatic reg_write(input int addr, input bit [31:0] data, input bit [1:0] want = 2'b00);
@@ -367,6 +412,7 @@ module msl_rot_tb_top;
   task automatic window_get(input int addr, input int count, output byte unsigned bytes[$]);
     bit [31:0] data;
     bytes.delete();
+    /*verilator unroll_disable*/
     for (int a = addr; a < addr + count; a++) begin
       if (a == addr || (a & 3) == 0) reg_read(32'h1000 + (a & ~3), data);
       bytes.push_back(data[(a&3)*8+:8]);
@@ -374,11 +420,13 @@ module msl_rot_tb_top;
   endtask
 
   function automatic void be_bytes(input bit [255:0] value, ref byte unsigned bytes[$]);
+    /*verilator unroll_disable*/
     for (int i = 0; i < 32; i++) bytes.push_back(value[255-8*i-:8]);
   endfunction
 
   function automatic bit [255:0] be_value(input byte unsigned bytes[$], input int from);
     bit [255:0] value = '0;
+    /*verilator unroll_disable*/
     for (int i = 0; i < 32; i++) value[255-8*i-:8] = bytes[from+i];
     return value;
   endfunction
@@ -446,8 +494,10 @@ module msl_rot_tb_top;
     int key_word = KEY_WORD_BASE + 8 * slot;
     add_secret(d);
     fuse_mem[slot] = {1'b1, 15'h0, 16'(key_word), 16'd32, 8'h0, 8'h00};
+    /*verilator unroll_disable*/
     for (int w = 0; w < 4; w++) begin
       bit [63:0] word = '0;
+      /*verilator unroll_disable*/
       for (int lane = 0; lane < 8; lane++) word[lane*8+:8] = d[255-8*(8*w+lane)-:8];
       fuse_mem[key_word+w] = word;
     end
@@ -478,6 +528,7 @@ module msl_rot_tb_top;
 
   task automatic write_desc(input desc_t desc);
     bit [DESC_BITS-1:0] bits = desc;
+    /*verilator unroll_disable*/
     for (int i = 0; i < 16; i++) reg_write(4 * i, bits[32*i+:32]);
   endtask
 
@@ -561,6 +612,7 @@ module msl_rot_tb_top;
     if (ent_taken.size() >= 5) begin
       msl_ossl_pkg::p256_seed_t taken;
       bit [255:0] nonce;
+      /*verilator unroll_disable*/
       for (int i = 0; i < 5; i++) taken[i] = ent_taken[i];
       if (msl_ossl_pkg::p256_nonce(taken, nonce) == 0) add_secret(nonce);
     end
@@ -574,6 +626,7 @@ module msl_rot_tb_top;
       if (ent_taken.size() != 6)
         msl_tb_report::error($sformatf(
                              "%s: job took %0d entropy words, expected 6", name, ent_taken.size()));
+      /*verilator unroll_disable*/
       for (int i = 0; i < 5; i++) seed[i] = ent_taken[i];
       void'(msl_ossl_pkg::p256_nonce(seed, k));
       void'(msl_ossl_pkg::p256_sign(d, e, k, want_r, want_s));
@@ -767,8 +820,10 @@ module msl_rot_tb_top;
     section("irq_back_to_back");
     reg_write(32'h048, 32'h1);
     reg_write(32'h04C, 32'h1);
+    /*verilator unroll_disable*/
     for (int j = 0; j < 2; j++) begin
       sign($sformatf("back to back %0d", j), 1, 6, 0, IN_ADDR, OUT_ADDR, 0);
+      /*verilator unroll_disable*/
       for (int w = 0; w < JOB_LIMIT && !irq; w++) @(negedge clk);
       if (!irq) msl_tb_report::error("irq not raised at completion");
       finish_sign(pending_name, pending_desc, pending_e, pending_d);
@@ -783,6 +838,7 @@ module msl_rot_tb_top;
 
     section("tamper_job");
     sign("tamper in a slot job", 1, 0, 0, IN_ADDR, OUT_ADDR, 0);
+    /*verilator unroll_disable*/
     for (int w = 0; w < JOB_LIMIT && !dut.u_engine.eng.busy; w++) @(negedge clk);
     repeat (5000) @(negedge clk);
     tamper = 1'b1;
@@ -790,6 +846,7 @@ module msl_rot_tb_top;
     wait_done("tamper in a slot job", status);
     check_status("tamper in a slot job", status, 8'h0E);
     repeat (600) @(negedge clk);
+    /*verilator unroll_disable*/
     for (int s = 0; s < NUM_SLOTS; s++) model.zeroize(s);
     check_slot("after tamper", 0, 0, LOAD_DONE, 0);
     check_slot("after tamper", 5, 0, LOAD_DONE, 0);
@@ -809,6 +866,7 @@ module msl_rot_tb_top;
     reset_block("second reset");
     // KEY_LOAD of a P-256 key is staged and checked by the dispatcher without
     // an engine program, so the tamper lands while its key words are read
+    /*verilator unroll_disable*/
     for (int w = 0; w < LOAD_LIMIT && !(dut.u_fuse.slot == 5'd1 && dut.stage_fuse.req_valid); w++)
       @(negedge clk);
     if (dut.u_fuse.slot != 5'd1)
@@ -832,11 +890,13 @@ module msl_rot_tb_top;
     // zeroization.
     section("tamper_load_waiting");
     reset_block("third reset");
+    /*verilator unroll_disable*/
     for (int w = 0; w < LOAD_LIMIT && !(dut.u_fuse.slot == 5'd1 && dut.u_fuse.header_req); w++)
       @(negedge clk);
     if (dut.u_fuse.slot != 5'd1)
       msl_tb_report::error("tamper load waiting: the loader never reached slot 1");
     force dut.scrub_done = 1'b0;
+    /*verilator unroll_disable*/
     for (int w = 0; w < LOAD_LIMIT && !dut.load_job.job_valid; w++) @(negedge clk);
     if (!dut.load_job.job_valid)
       msl_tb_report::error("tamper load waiting: KEY_LOAD of slot 1 never offered");
