@@ -11,13 +11,14 @@ mkdir -p "$build"
 # OPT_SLOW repeats the -fno-inline that -O0 implies. Otherwise both precompiled headers have
 # the same command, ccache keeps one of them for both, and since GCC writes a different
 # header each time, the objects of the other half miss the cache in a mutant copy.
-verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style -fno-dfg \
-  --x-assign unique --x-initial unique -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW='-O0 -fno-inline' OPT_GLOBAL=-O1" \
-  -j "${JOBS:-4}" --build-jobs "${JOBS:-4}" \
+verilator --cc --exe --main --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style -fno-dfg \
+  --x-assign unique --x-initial unique -j "${JOBS:-4}" \
   --output-split 20000 --output-split-cfuncs 2000 --output-groups 0 \
   -Mdir "$build/obj" -o Vtb_dma --top-module tb_dma -Irtl/pkg \
   -f rtl/common.f -f rtl/lib/lib_chk.f -f rtl/host/dma.f -f rtl/host/dma_chk.f \
-  dv/unit/dma/dma_axi_if.sv dv/unit/dma/dma_tb_pkg.sv dv/unit/dma/tb_dma.sv ||
+  dv/unit/dma/dma_axi_if.sv dv/unit/dma/dma_tb_pkg.sv dv/unit/dma/tb_dma.sv &&
+  dv/unit/dispatch/build_bench.sh "$build/obj" Vtb_dma "${JOBS:-4}" OPT_FAST=-O0 "OPT_SLOW=-O0 -fno-inline" \
+    OPT_GLOBAL=-O1 ||
   { echo "TEST dma_build FAIL testbench did not compile"; exit 1; }
 for name in "$@"; do
   out=$("$build/obj/Vtb_dma" +case="$name" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 2>&1)
