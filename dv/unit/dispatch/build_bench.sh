@@ -7,7 +7,7 @@ shift 3
 
 # FILE LISTS
 # A root file is moved when every function it defines is a coroutine of an initial
-# block or a trigger helper. Those run once per bench event, not once per cycle, and
+# block or a trigger helper. Those hold the bench's tasks rather than the model, and
 # cost about 40 % less to compile at -O0.
 # Grouped output files include the root files, so nothing is moved from a grouped build.
 cd "$dir"
