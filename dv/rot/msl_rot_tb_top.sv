@@ -257,8 +257,8 @@ module msl_rot_tb_top;
   // REGISTER PORT DRIVER
   // Valid is driven and ready is sampled at the falling edge, so every
   // handshake happens at the following rising edge. One process makes every
-  // access and the tasks below only hand it over, because inlined at each call
-  // the driver's waits were most of the compiled bench.
+  // access and the tasks below only hand it over, so Verilator compiles the
+  // driver once instead of inlining it at each of about 200 calls.
   int         access_addr;
   bit         access_write;
   bit  [31:0] access_data;

@@ -456,9 +456,9 @@ module tb_dispatch #(
   endtask
 
   // JOB DRIVER
-  // One process offers every job and the tasks below only hand it over. Inlined at
-  // each call, the driver's waits were most of the compiled bench. Drivers change
-  // inputs at the falling edge, away from the sampling edge.
+  // One process offers every job and the tasks below only hand it over, so Verilator
+  // compiles the driver once instead of inlining it at each of about 100 calls. Drivers
+  // change inputs at the falling edge, away from the sampling edge.
   job_t offer_tag;
   func_t offer_func;
   desc_t offer_desc;

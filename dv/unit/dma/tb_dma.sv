@@ -153,8 +153,8 @@ module tb_dma;
     end
   endtask
 
-  // The cycle's steps run in a process of their own and tick only hands them over.
-  // Inlined at each call, they were most of the compiled bench.
+  // The cycle's steps run in a process of their own and tick only hands them over,
+  // so Verilator compiles them once instead of inlining them at every call.
   int ticks_asked = 0;
   int ticks_done = 0;
 

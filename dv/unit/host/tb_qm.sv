@@ -198,7 +198,7 @@ module tb_qm;
   endtask
 
   // Steps that wait run in a process of their own, and the task of the same name only
-  // hands them over. Inlined at each call, their waits were most of the compiled bench.
+  // hands them over, so Verilator compiles them once instead of inlining them at every call.
   int ring_reset_queue_q;
   int ring_resets_asked = 0;
   int ring_resets_done = 0;

@@ -359,8 +359,8 @@ module tb_regs;
   endtask
 
   // Bus accesses run in a process of their own for each direction, and the tasks of
-  // the same name only hand them over. Inlined at each call, their waits were most of
-  // the compiled bench.
+  // the same name only hand them over, so Verilator compiles them once instead of
+  // inlining them at every call.
   int write_reg_page;
   int write_reg_offset;
   logic [31:0] write_reg_data;
