@@ -94,6 +94,7 @@ module tb_qm;
   endfunction
 
   function automatic int queue_of_sq(input addr_t addr);
+    /*verilator unroll_disable*/
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (size_of[q] != 0 && addr >= sq_base_of[q] && addr < sq_base_of[q] + 64 * size_of[q])
         return q;
@@ -102,6 +103,7 @@ module tb_qm;
   endfunction
 
   function automatic int queue_of_cq(input addr_t addr);
+    /*verilator unroll_disable*/
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (size_of[q] != 0 && addr >= cq_base_of[q] && addr < cq_base_of[q] + 16 * size_of[q])
         return q;
@@ -122,6 +124,7 @@ module tb_qm;
 
   // CONFIGURATION, AS THE REGISTER BLOCK WOULD DRIVE IT
   task automatic clear_config();
+    /*verilator unroll_disable*/
     for (int q = 0; q < NUM_QUEUES; q++) begin
       qcfg.sq_base[q]   = '0;
       qcfg.cq_base[q]   = '0;
@@ -145,6 +148,7 @@ module tb_qm;
       fetch_banned[q] = 1'b0;
       fetch_count[q]  = 0;
     end
+    /*verilator unroll_disable*/
     for (int f = 0; f < NUM_FUNCS; f++) qcfg.func_cap[f] = 5'd16;
     qcfg.enable      = '0;
     qcfg.irq_enable  = '0;
@@ -177,7 +181,7 @@ module tb_qm;
   endtask
 
   // Accepted CONFIG write: doorbells and ring state back to zero
-  task automatic ring_reset_queue(input int q);
+  task automatic ring_reset_queue_steps(input int q);
     @(negedge clk);
     qcfg.sq_tail[q]    = '0;
     qcfg.cq_head[q]    = '0;
@@ -193,8 +197,29 @@ module tb_qm;
     fetch_banned[q] = 1'b0;
   endtask
 
+  // Steps that wait run in a process of their own, and the task of the same name only
+  // hands them over, so Verilator compiles them once instead of inlining them at every call.
+  int ring_reset_queue_q;
+  int ring_resets_asked = 0;
+  int ring_resets_done = 0;
+
+  initial begin
+    forever begin
+      wait (ring_resets_asked != ring_resets_done);
+      ring_reset_queue_steps(ring_reset_queue_q);
+      ring_resets_done++;
+    end
+  end
+
+  task automatic ring_reset_queue(input int q);
+    ring_reset_queue_q = q;
+    ring_resets_asked++;
+    wait (ring_resets_done == ring_resets_asked);
+  endtask
+
   // Fill descriptors and ring the SQ doorbell, waiting for room in the ring
-  task automatic submit(input int q, input int count, input int error_slot = -1);
+  task automatic submit_steps(input int q, input int count, input int error_slot);
+    /*verilator unroll_disable*/
     for (int n = 0; n < count; n++) begin
       int    slot;
       int    tag;
@@ -204,6 +229,7 @@ module tb_qm;
       tag = next_tag++;
       addr = sq_base_of[q] + 64 * slot;
       memory[addr] = {32'(tag), 8'(slot % 32), 8'h00, 8'h00, 8'h01};
+      /*verilator unroll_disable*/
       for (int w = 1; w < DESC_WORDS; w++) memory[addr+8*w] = {32'(tag), 8'(w), 24'(q)};
       if (slot == error_slot) read_error[addr] = 1'b1;
       else read_error.delete(addr);
@@ -214,6 +240,28 @@ module tb_qm;
     end
     @(negedge clk);
     qcfg.sq_tail[q] = ring_idx_t'(host_tail[q]);
+  endtask
+
+  int submit_q;
+  int submit_count;
+  int submit_error_slot;
+  int submits_asked = 0;
+  int submits_done = 0;
+
+  initial begin
+    forever begin
+      wait (submits_asked != submits_done);
+      submit_steps(submit_q, submit_count, submit_error_slot);
+      submits_done++;
+    end
+  end
+
+  task automatic submit(input int q, input int count, input int error_slot = -1);
+    submit_q = q;
+    submit_count = count;
+    submit_error_slot = error_slot;
+    submits_asked++;
+    wait (submits_done == submits_asked);
   endtask
 
   // HOST COMPLETION READER
@@ -568,6 +616,7 @@ module tb_qm;
       end
     end
     foreach (reads[i]) if (void_on_reset && funcs[reads[i].func]) reads[i].voided = 1'b1;
+    /*verilator unroll_disable*/
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (size_of[q] != 0 && funcs[func_of[q]]) begin
         if (flr[func_of[q]]) begin
@@ -619,7 +668,7 @@ module tb_qm;
   endtask
 
   // COMMON STEPS
-  task automatic reset_dut();
+  task automatic reset_dut_steps();
     @(negedge clk);
     rst_n = 1'b0;
     tamper = 1'b0;
@@ -634,6 +683,7 @@ module tb_qm;
     excuse_next_write = 1'b0;
     excuse_next_read  = 1'b0;
     reset_waiting     = '0;
+    /*verilator unroll_disable*/
     for (int q = 0; q < NUM_QUEUES; q++) irq_pending_model[q] = 1'b0;
     hold_ends = 1'b0;
     void_on_reset = 1'b0;
@@ -647,14 +697,31 @@ module tb_qm;
     @(negedge clk);
   endtask
 
+  int resets_asked = 0;
+  int resets_done = 0;
+
+  initial begin
+    forever begin
+      wait (resets_asked != resets_done);
+      reset_dut_steps();
+      resets_done++;
+    end
+  end
+
+  task automatic reset_dut();
+    resets_asked++;
+    wait (resets_done == resets_asked);
+  endtask
+
   // Wait until every submitted job of the listed queues has its completion and the queue is IDLE
-  task automatic drain(input string what, input int limit = 20000);
+  task automatic drain_steps(input string what, input int limit);
     int start_cycle;
     bit busy;
     start_cycle = cycle;
     do begin
       @(negedge clk);
       busy = 1'b0;
+      /*verilator unroll_disable*/
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (size_of[q] != 0 && qcfg.enable[q] && !cpl_failed[q] &&
             (pending_cpl[q].size() != 0 || !qcfg.idle[q]))
@@ -664,9 +731,30 @@ module tb_qm;
     end while (busy && cycle - start_cycle < limit);
     check(!busy, $sformatf("%s did not drain in %0d cycles", what, limit));
     repeat (20) @(negedge clk);
+    /*verilator unroll_disable*/
     for (int q = 0; q < NUM_QUEUES; q++) begin
       check(!irq_pending_model[q], $sformatf("interrupt of queue %0d never sent", q));
     end
+  endtask
+
+  string drain_what;
+  int drain_limit;
+  int drains_asked = 0;
+  int drains_done = 0;
+
+  initial begin
+    forever begin
+      wait (drains_asked != drains_done);
+      drain_steps(drain_what, drain_limit);
+      drains_done++;
+    end
+  end
+
+  task automatic drain(input string what, input int limit = 20000);
+    drain_what = what;
+    drain_limit = limit;
+    drains_asked++;
+    wait (drains_done == drains_asked);
   endtask
 
   task automatic wait_cycles(input int count);
