@@ -37,11 +37,14 @@ if [ "${TOP_TB_BUILD:-1}" = 1 ]; then
   done
   # The build leaves the jobserver of a calling make, which hands it one job at a
   # time while other goals run, and compiles with its own JOBS. Modules are not
-  # inlined, so the four engines share one copy of the engine code, two thirds
-  # of the C++ of the inlined build. Per-cycle code is compiled at -O1, which
-  # took about three quarters of the compile time of -O2 and simulated no
-  # slower when both builds ran the same tests side by side.
-  if ! env -u MAKEFLAGS -u MFLAGS "$verilator" --binary --timing --assert -O2 --inline-mult 1 -Wno-fatal -j "$jobs" --x-assign unique --x-initial unique \
+  # inlined, which gives two thirds of the C++ of the inlined build. Verilator
+  # still orders each engine instance on its own, so the four engines have four
+  # copies of the per-cycle code (67 of the 85 MB of C++). Per-cycle code is
+  # compiled at -O1, which took about three quarters of the compile time of -O2
+  # and simulated no slower when both builds ran the same tests side by side.
+  # Functions are split at 3,000 statements instead of 20,000. GCC then took a
+  # fifth less time, and the ecdh test ran no slower.
+  if ! env -u MAKEFLAGS -u MFLAGS "$verilator" --binary --timing --assert -O2 --inline-mult 1 --output-split-cfuncs 3000 -Wno-fatal -j "$jobs" --x-assign unique --x-initial unique \
       -MAKEFLAGS "OPT_FAST=${TOP_TB_OPT_FAST:--O1} OPT_SLOW=-O0 OPT_GLOBAL=-O1" -LDFLAGS -lcrypto -Irtl/pkg -Idv/common -Idv/tb --top-module msl_tb_top "${params[@]}" \
       --Mdir "$out/obj" -o msl_tb_top \
       -f rtl/msl_pke.f -f rtl/msl_pke_chk.f dv/common/msl_ossl_pkg.sv dv/common/msl_ossl_dpi.c dv/common/msl_ossl_point.c \
