@@ -240,25 +240,31 @@ task t_ctime();
   string reference;
   bit [63:0] in_addr, out_addr;
   bit [255:0] n_minus_2 = P256_N - 256'd2;
+  int nonce_edge;
   void'($value$plusargs("CT_KEYS=%d", random_keys));
   max_cycles = 64'(random_keys + 8) * 400_000;
 
-  keys = '{
-      256'h1,
-      P256_N - 256'd1,
-      P256_N - 256'd2,
-      {1'b1, 255'h0},
-      {1'b0, {255{1'b1}}},
-      256'h5555_5555_5555_5555_5555_5555_5555_5555_5555_5555_5555_5555_5555_5555_5555_5555,
-      256'h1,
-      256'h1
-  };
+  // EDGE KEYS
+  // The last two keys of the list take the nonce edges k = 1 and k = n - 1.
+  // The other key edges run with +CT_EDGES only.
+  keys.push_back(256'h1);
+  keys.push_back(P256_N - 256'd1);
+  if ($test$plusargs("CT_EDGES")) begin
+    keys.push_back(P256_N - 256'd2);
+    keys.push_back({1'b1, 255'h0});
+    keys.push_back({1'b0, {255{1'b1}}});
+    keys.push_back(
+        256'h5555_5555_5555_5555_5555_5555_5555_5555_5555_5555_5555_5555_5555_5555_5555_5555);
+  end
+  nonce_edge = keys.size();
+  keys.push_back(256'h1);
+  keys.push_back(256'h1);
   for (int i = 0; i < random_keys; i++) keys.push_back(random_key());
   foreach (keys[i]) begin
     bit [63:0] w[5];
     for (int k = 0; k < 5; k++) w[k] = rng.next();
-    if (i == 6) w = '{0, 0, 0, 0, 0};
-    if (i == 7)
+    if (i == nonce_edge) w = '{0, 0, 0, 0, 0};
+    if (i == nonce_edge + 1)
       w = '{n_minus_2[63:0], n_minus_2[127:64], n_minus_2[191:128], n_minus_2[255:192], 0};
     seeds.push_back(w);
     blind.push_back((i % 3 == 0) ? 64'h0 : (i % 3 == 1) ? '1 : rng.next());

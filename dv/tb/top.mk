@@ -7,10 +7,11 @@ TOP_TB_TESTS ?= ecdh ctime ct_rsa_sign x25519 long_beside rsa_fault ec_verify rs
                 backpressure flr reset cpl_error regs disable_rebind first_access desc_error
 
 # The constant-time runs in CI take the short edge sets and two random keys, for
-# P-256 sign and RSA-2048 sign only. The other secret operations are timed at
-# the engine ports in CI and at the ports in test-top-long. P-521 sign, at
-# 600,000 cycles a job, runs in test-top-long only. TOP_TB_TESTS=ctime
-# TOP_TB_PLUSARGS=+CT_KEYS=64 runs the full set of random keys.
+# P-256 sign and RSA-2048 sign only. The short set of P-256 sign is the keys 1
+# and n - 1 and the nonces 1 and n - 1. The other secret operations are timed at
+# the engine ports in CI and at the ports in test-top-long, which also runs
+# ctime over every edge key and 64 random keys. P-521 sign, at 600,000 cycles a
+# job, runs in test-top-long only.
 TOP_TB_PLUSARGS ?= +CT_KEYS=2 +CT_SLOW_KEYS=0
 
 TESTS += test-top
@@ -61,7 +62,7 @@ test-top-scaling: top-bench top-one-bench
 # sweep simulates about 40 million cycles, close to four CPU-hours at the
 # testbench's speed of about 3,000 cycles per second, hence the time limit.
 TOP_LONG_TESTS ?= ct_ecdh_p521 ct_sign_p521 ct_keygen_p521 flr_stages tamper_stages scaling \
-                  ct_ecdh_p384 ct_sign_p384 ct_keygen_p384 ct_rsa_sign rsa_short sign_curves curves \
+                  ct_ecdh_p384 ct_sign_p384 ct_keygen_p384 ct_rsa_sign ctime rsa_short sign_curves curves \
                   ct_x25519 ct_ecdh ct_keygen ct_rsa_public_4096 ct_rsa_public_3072 ct_rsa_public \
                   fault_x25519 fault_rsa
 TOP_LONG_PLUSARGS ?= +CT_KEYS=64 +CT_EDGES
