@@ -1,10 +1,11 @@
 // SIGN THROUGHPUT
-// The same sixteen queues, keys and memory timing run at every engine count.
+// The same queues, keys and memory timing run at every engine count.
 // Completions come in rounds of up to four, so the rate is taken over a whole
-// number of rounds between the end of the first round and the start of the
-// last, where every engine has work waiting. With +SCALING_LONG=n, four more
-// queues, one per function, hold n RSA_PUBLIC jobs at 4,096 bits each and are
-// rung ahead of the signs.
+// number of rounds from the end of the first round, while every engine still
+// has a job waiting. A build of fewer engines needs fewer jobs after the
+// window, and +SCALING_SIGNS=n gives the number of signs, spread over the
+// queues in turn. With +SCALING_LONG=n, four more queues, one per function,
+// hold n RSA_PUBLIC jobs at 4,096 bits each and are rung ahead of the signs.
 localparam longint SIGN_PROGRAM_CYCLES = 50_000;
 localparam longint PUBLIC_4096_PROGRAM_CYCLES = 67_600;
 
@@ -48,6 +49,7 @@ endfunction
 task t_scaling();
   int funcs[4] = '{0, 5, 17, 40};
   int per_queue = 2;
+  int signs;
   int long_per_queue = 0;
   msl_tb_job jobs[$];
   msl_tb_job long_jobs[$];
@@ -58,7 +60,9 @@ task t_scaling();
   real rate;
   void'($value$plusargs("SCALING_PER_QUEUE=%d", per_queue));
   void'($value$plusargs("SCALING_LONG=%d", long_per_queue));
-  max_cycles = 64'(per_queue) * 16 * 70_000 + 64'(long_per_queue) * 4 * 90_000 + 200_000;
+  signs = 16 * per_queue;
+  void'($value$plusargs("SCALING_SIGNS=%d", signs));
+  max_cycles = 64'(signs) * 70_000 + 64'(long_per_queue) * 4 * 90_000 + 200_000;
   start();
   for (int i = 0; i < 16; i++) host.setup_queue(3 * i + 1, funcs[i%4], 3, 1, 1, 4);
 
@@ -78,14 +82,12 @@ task t_scaling();
     for (int i = 0; i < 4; i++) host.ring(50 + i);
   end
 
-  for (int k = 0; k < per_queue; k++) begin
-    for (int i = 0; i < 16; i++) begin
-      msl_tb_job job = sign_job(3 * i + 1, random_key(), rng.wide256());
-      jobs.push_back(job);
-      host.put_desc(3 * i + 1, job);
-    end
+  for (int k = 0; k < signs; k++) begin
+    msl_tb_job job = sign_job(3 * (k % 16) + 1, random_key(), rng.wide256());
+    jobs.push_back(job);
+    host.put_desc(3 * (k % 16) + 1, job);
   end
-  for (int i = 0; i < 16; i++) host.ring(3 * i + 1);
+  for (int i = 0; i < 16 && i < signs; i++) host.ring(3 * i + 1);
   host.wait_jobs(jobs, int'(max_cycles), "scaling");
   host.wait_jobs(long_jobs, int'(max_cycles), "long jobs beside the signs");
 
@@ -115,7 +117,7 @@ task t_scaling();
 
   done_at.sort();
   first = 3;
-  last  = first + 4 * ((done_at.size() - 5 - first) / 4);
+  last  = first + 4 * ((done_at.size() - num_engines - first) / 4);
   if (done_at.size() != jobs.size() || last <= first) begin
     msl_tb_report::error(
         $sformatf(

@@ -13,7 +13,8 @@ dv/tb/run_top.sh "$top" "$seed" "${tests[@]}"
 if ! printf '%s\n' "${tests[@]}" | grep -qx scaling; then
   exit 0
 fi
-TOP_TB_ENGINES=1 TOP_TB_HEADER=0 dv/tb/run_top.sh "$single" "$seed" scaling |
+TOP_TB_ENGINES=1 TOP_TB_HEADER=0 TOP_TB_PLUSARGS="${TOP_ONE_PLUSARGS:-${TOP_TB_PLUSARGS:-}}" \
+  dv/tb/run_top.sh "$single" "$seed" scaling |
   sed 's/^TEST top_\([a-z_]*\)/TEST top_\1_one_engine/'
 
 rate() {

@@ -43,15 +43,18 @@ top-one-bench: | top-bench
 	  TOP_TB_HEADER=0 scripts/run_test.sh --time top-one-bench \
 	  dv/tb/run_top.sh $(TOP_ONE_DIR) $(TOP_TB_SEED) > $(TOP_ONE_DIR)/bench.log 2>&1 || true
 
-# Scaling in CI takes one sign per queue, 16 in all, and no long jobs beside
-# them. The ratio is taken over completions 3 to 11 on both builds.
-TOP_SCALING_PLUSARGS ?= +SCALING_PER_QUEUE=1
+# Scaling in CI takes 12 signs on four engines and 8 on one, and no long jobs
+# beside them. The ratio is taken over completions 3 to 7 on both builds, and
+# the four-engine run needs a round of signs after the window to keep every
+# engine busy to its end.
+TOP_SCALING_PLUSARGS ?= +SCALING_SIGNS=12
+TOP_SCALING_ONE_PLUSARGS ?= +SCALING_SIGNS=8
 
 TESTS += test-top-scaling
 
 test-top-scaling: top-bench top-one-bench
 	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) JOBS=$(JOBS) TOP_TB_BUILD=0 TOP_TB_HEADER=0 TOP_SCALING_MIXED=0 \
-	  TOP_TB_PLUSARGS="$(TOP_SCALING_PLUSARGS)" \
+	  TOP_TB_PLUSARGS="$(TOP_SCALING_PLUSARGS)" TOP_ONE_PLUSARGS="$(TOP_SCALING_ONE_PLUSARGS)" \
 	  scripts/run_test.sh $@ dv/tb/run_long.sh $(TOP_TB_DIR) $(TOP_ONE_DIR) $(TOP_TB_SEED) scaling
 
 # Long runs outside CI: function reset and tamper at every stage of a job,
