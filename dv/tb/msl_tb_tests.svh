@@ -41,6 +41,10 @@ class msl_tb_tests extends msl_tb_env;
       "keygen": t_keygen();
       "sign_curves": t_sign_curves();
       "x25519": t_x25519();
+      "x25519_all": begin
+        x25519_all = 1;
+        t_x25519();
+      end
       "curves": t_curves();
       "ct_sign_p384": t_ct_ec(1, CURVE_P384);
       "ct_sign_p521": t_ct_ec(1, CURVE_P521);

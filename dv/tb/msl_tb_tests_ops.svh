@@ -816,6 +816,10 @@ task x25519_job(int slot, byte_queue_t k, byte_queue_t u, string what);
   run_op(job, OPS_QUEUE, 8'h05, 8'd3, slot, in_bytes, outcome, expected, {"X25519 ", what});
 endtask
 
+// Eight jobs fill two rounds of the four engines in CI. The long test
+// x25519_all adds u = 2^255 - 1 and the low-order values p - 1 and p + 1.
+bit x25519_all;
+
 task t_x25519();
   num_t p = (num_t'(1) << 255) - 19;
   byte_queue_t k = x25519_u(random_bits(256));
@@ -835,11 +839,12 @@ task t_x25519();
   // non-canonical u: u + p and the top bit set
   x25519_job(-1, k, x25519_u(p + 9), "u = p + 9");
   x25519_job(-1, k, x25519_u((num_t'(1) << 255) | 9), "u = 9 with bit 255 set");
-  x25519_job(-1, k, x25519_u((num_t'(1) << 255) - 1), "u = 2^255 - 1");
+  if (x25519_all) x25519_job(-1, k, x25519_u((num_t'(1) << 255) - 1), "u = 2^255 - 1");
 
   // low-order u, each giving an all-zero output by the reference
   begin
-    num_t low[$] = '{0, 1, p - 1, p, p + 1};
+    num_t low[$] = '{0, 1, p};
+    if (x25519_all) low = '{0, 1, p - 1, p, p + 1};
     foreach (low[i]) begin
       if (x25519(k, x25519_u(low[i]), out) != 1)
         msl_tb_report::error($sformatf("reference X25519 of u = %0h is not all-zero", low[i]));

@@ -59,15 +59,16 @@ test-top-scaling: top-bench top-one-bench
 
 # Long runs outside CI: function reset and tamper at every stage of a job,
 # sign throughput on four engines against a one-engine build, CRT signs with
-# moduli one bit short at 3,072 and 4,096 bits, sign at P-384 and P-521, and
-# verify, ECDH and keygen at every curve, and the constant-time sweeps of
-# every secret operation over 64 random keys and all edge values. Each P-521
-# sweep simulates about 40 million cycles, close to four CPU-hours at the
-# testbench's speed of about 3,000 cycles per second, hence the time limit.
+# moduli one bit short at 3,072 and 4,096 bits, sign at P-384 and P-521,
+# verify, ECDH and keygen at every curve, every X25519 case, and the
+# constant-time sweeps of every secret operation over 64 random keys and all
+# edge values. Each P-521 sweep simulates about 40 million cycles, close to
+# four CPU-hours at the testbench's speed of about 3,000 cycles per second,
+# hence the time limit.
 TOP_LONG_TESTS ?= ct_ecdh_p521 ct_sign_p521 ct_keygen_p521 flr_stages tamper_stages scaling \
                   ct_ecdh_p384 ct_sign_p384 ct_keygen_p384 ct_rsa_sign ctime rsa_short sign_curves curves \
                   ct_x25519 ct_ecdh ct_keygen ct_rsa_public_4096 ct_rsa_public_3072 ct_rsa_public \
-                  fault_x25519 fault_rsa
+                  fault_x25519 fault_rsa x25519_all
 TOP_LONG_PLUSARGS ?= +CT_KEYS=64 +CT_EDGES
 TOP_LONG_TIMEOUT ?= 21600
 
