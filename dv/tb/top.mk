@@ -1,7 +1,7 @@
 TOP_TB_DIR := $(BUILD)/top
 TOP_TB_SEED ?= 1
 # Longest first, so the parallel runs end together.
-TOP_TB_TESTS ?= ecdh ctime ct_rsa_sign x25519 long_beside rsa_fault ec_verify rsa_pq \
+TOP_TB_TESTS ?= ecdh x25519 long_beside rsa_fault ec_verify rsa_pq \
                 cross_page sign rsa_sign key_access random keyslot rsa_public flr_all_vfs \
                 fault_ec keygen reset_alone flr_meet undefined_pairs flr_stagger decode rings \
                 backpressure flr reset cpl_error regs disable_rebind first_access desc_error
@@ -30,9 +30,9 @@ test-top: top-bench
 	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) JOBS=$(JOBS) TOP_TB_BUILD=0 TOP_TB_PLUSARGS="$(TOP_TB_PLUSARGS)" \
 	  scripts/run_test.sh $@ dv/tb/run_top.sh $(TOP_TB_DIR) $(TOP_TB_SEED) $(TOP_TB_TESTS)
 
-# One-engine build of the same testbench, the reference of the scaling ratio.
-# It starts after the four-engine build, which holds up every other top-level
-# test.
+# One-engine build of the same testbench, the reference of the scaling ratio
+# and the bench of the constant-time tests. It starts after the four-engine
+# build, which holds up every other top-level test.
 TOP_ONE_DIR := $(BUILD)/top_one_engine
 
 .PHONY: top-one-bench test-top-scaling
@@ -42,6 +42,19 @@ top-one-bench: | top-bench
 	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) JOBS=$(JOBS) TOP_TB_ENGINES=1 TOP_TB_OPT_FAST=-O1 TOP_TB_RUN=0 \
 	  TOP_TB_HEADER=0 scripts/run_test.sh --time top-one-bench \
 	  dv/tb/run_top.sh $(TOP_ONE_DIR) $(TOP_TB_SEED) > $(TOP_ONE_DIR)/bench.log 2>&1 || true
+
+# The constant-time tests run one job at a time, so they run on the one-engine
+# build, where they take the same cycles and figures as on four engines at
+# less than half the CPU time.
+TOP_ONE_TESTS ?= ct_rsa_sign ctime
+
+TESTS += test-top-one-engine
+
+.PHONY: test-top-one-engine
+
+test-top-one-engine: top-one-bench
+	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) JOBS=$(JOBS) TOP_TB_BUILD=0 TOP_TB_HEADER=0 TOP_TB_PLUSARGS="$(TOP_TB_PLUSARGS)" \
+	  scripts/run_test.sh $@ dv/tb/run_top.sh $(TOP_ONE_DIR) $(TOP_TB_SEED) $(TOP_ONE_TESTS)
 
 # Scaling in CI takes 12 signs on four engines and 8 on one, and no long jobs
 # beside them. The ratio is taken over completions 3 to 7 on both builds, and
