@@ -232,6 +232,7 @@ class msl_tb_endpoint;
   bit [63:0] enable_driven = '1;
 
   bit irq_fire;
+  bit released;  // rst_n has risen once, so outputs in reset are defined
   int s_irq_queue, s_irq_func;
   bit prev_irq_wait;
   bit [11:0] prev_irq_payload;
@@ -253,6 +254,7 @@ class msl_tb_endpoint;
 
   // Called in the cycle rst_n is driven high
   function void on_release(longint cycle);
+    released = 1;
     if (release_flr == 0) return;
     if (release_flr_delay == 0) begin
       vif.flr_req = release_flr;
@@ -270,7 +272,10 @@ class msl_tb_endpoint;
     release_flr = 0;
   endfunction
 
-  function void drive(longint cycle, bit in_reset);
+  // A handshake sampled before reset was asserted is still taken here. In the
+  // cycle rst_n is driven low irq_ready stays low, so no interrupt can be handed
+  // over at the edge that starts the reset.
+  function void drive(longint cycle, bit in_reset, bit reset_next = 0);
     if (in_reset) begin
       flr_pending = 0;
       flr_next = 0;
@@ -296,7 +301,7 @@ class msl_tb_endpoint;
     flr_next = 0;
     vif.func_enable = func_enable;
     vif.tamper = tamper;
-    vif.irq_ready = rng.chance(irq_ready_pct);
+    vif.irq_ready = !reset_next && rng.chance(irq_ready_pct);
   endfunction
 
   function void sample (longint cycle, bit in_reset, bit check_reset_outputs);
@@ -309,6 +314,13 @@ class msl_tb_endpoint;
                              vif.flr_done,
                              vif.entropy_ready
                              ));
+      else if (released && vif.irq_valid)
+        msl_tb_report::error($sformatf(
+                             "irq_valid high while rst_n is low (queue %0d, function %0d)",
+                             vif.irq_queue,
+                             vif.irq_func
+                             ));
+      irq_fire = 0;
       prev_irq_wait = 0;
       prev_done = 0;
       return;

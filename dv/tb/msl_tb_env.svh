@@ -61,7 +61,7 @@ class msl_tb_env;
       agents_in_reset = !rst_prev;
       mem.drive(cycle, agents_in_reset);
       axil.drive(cycle, agents_in_reset, rst_prev);
-      ep.drive(cycle, agents_in_reset);
+      ep.drive(cycle, agents_in_reset, !rst_n_drive);
       ent.drive(cycle, agents_in_reset);
       sb.step(cycle);
       if (rst_n_drive && !vif.rst_n) release_cycle = cycle;
