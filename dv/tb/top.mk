@@ -3,7 +3,7 @@ TOP_TB_SEED ?= 1
 # Longest first, so the parallel runs end together.
 TOP_TB_TESTS ?= ecdh x25519 long_beside rsa_fault ec_verify rsa_pq \
                 cross_page sign rsa_sign key_access random keyslot rsa_public flr_all_vfs \
-                fault_ec keygen reset_alone flr_meet undefined_pairs flr_stagger decode rings \
+                keygen reset_alone flr_meet undefined_pairs flr_stagger decode rings \
                 backpressure flr reset cpl_error regs disable_rebind first_access desc_error
 
 # The constant-time runs in CI take the short edge sets and two random keys, for
@@ -43,10 +43,10 @@ top-one-bench: | top-bench
 	  TOP_TB_HEADER=0 scripts/run_test.sh --time top-one-bench \
 	  dv/tb/run_top.sh $(TOP_ONE_DIR) $(TOP_TB_SEED) > $(TOP_ONE_DIR)/bench.log 2>&1 || true
 
-# The constant-time tests run one job at a time, so they run on the one-engine
-# build, where they take the same cycles and figures as on four engines at
-# less than half the CPU time.
-TOP_ONE_TESTS ?= ct_rsa_sign ctime
+# The constant-time tests and fault_ec run one job at a time, so they run on
+# the one-engine build, where they take the same cycles and figures as on four
+# engines at less than half the CPU time.
+TOP_ONE_TESTS ?= ct_rsa_sign ctime fault_ec
 
 TESTS += test-top-one-engine
 
