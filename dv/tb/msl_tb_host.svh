@@ -179,8 +179,10 @@ class msl_tb_host;
       for (int q = 0; q < 64; q++) begin
         msl_tb_qstate st = sb.qs[q];
         if (st.active && consume[q]) begin
-          bit [127:0] entry = mem.peek_beat(st.cq_base + 64'(16 * cq_head[q]));
-          if (entry[120] == cq_phase[q]) begin
+          // Only the byte holding the phase bit is read. A whole entry read on
+          // every queue every other cycle was a hot spot with many queues.
+          bit [7:0] phase_byte = mem.peek(st.cq_base + 64'(16 * cq_head[q] + 15));
+          if (phase_byte[0] == cq_phase[q]) begin
             cq_head[q] = (cq_head[q] + 1) % st.size;
             if (cq_head[q] == 0) cq_phase[q] = !cq_phase[q];
             if (consume_delay_max > 0) cycles(int'(rng.range(0, consume_delay_max)));
