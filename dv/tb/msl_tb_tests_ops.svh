@@ -44,9 +44,15 @@ function num_t random_bits(int bits);
   return value;
 endfunction
 
+// A limit below 2 leaves no value to draw. It comes from a key that was not
+// read, and is reported instead of looping until the wall-clock guard.
 function num_t random_below(num_t limit);
   num_t value;
   int   bits = num_bits(limit);
+  if (limit < 2) begin
+    msl_tb_report::error($sformatf("no value to draw below %0h", limit));
+    return 0;
+  end
   do value = random_bits(bits); while (value == 0 || value >= limit);
   return value;
 endfunction
