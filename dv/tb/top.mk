@@ -1,16 +1,17 @@
 TOP_TB_DIR := $(BUILD)/top
 TOP_TB_SEED ?= 1
 # Longest first, so the parallel runs end together.
-TOP_TB_TESTS ?= ecdh ctime ct_rsa_sign x25519 long_beside rsa_fault ec_verify rsa_pq \
+TOP_TB_TESTS ?= ecdh x25519 long_beside rsa_fault ec_verify rsa_pq \
                 cross_page sign rsa_sign key_access random keyslot rsa_public flr_all_vfs \
-                fault_ec keygen reset_alone flr_meet undefined_pairs flr_stagger decode rings \
+                keygen reset_alone flr_meet undefined_pairs flr_stagger decode rings \
                 backpressure flr reset cpl_error regs disable_rebind first_access desc_error
 
 # The constant-time runs in CI take the short edge sets and two random keys, for
-# P-256 sign and RSA-2048 sign only. The other secret operations are timed at
-# the engine ports in CI and at the ports in test-top-long. P-521 sign, at
-# 600,000 cycles a job, runs in test-top-long only. TOP_TB_TESTS=ctime
-# TOP_TB_PLUSARGS=+CT_KEYS=64 runs the full set of random keys.
+# P-256 sign and RSA-2048 sign only. The short set of P-256 sign is the keys 1
+# and n - 1 and the nonces 1 and n - 1. The other secret operations are timed at
+# the engine ports in CI and at the ports in test-top-long, which also runs
+# ctime over every edge key and 64 random keys. P-521 sign, at 600,000 cycles a
+# job, runs in test-top-long only.
 TOP_TB_PLUSARGS ?= +CT_KEYS=2 +CT_SLOW_KEYS=0
 
 TESTS += test-top
@@ -29,9 +30,9 @@ test-top: top-bench
 	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) JOBS=$(JOBS) TOP_TB_BUILD=0 TOP_TB_PLUSARGS="$(TOP_TB_PLUSARGS)" \
 	  scripts/run_test.sh $@ dv/tb/run_top.sh $(TOP_TB_DIR) $(TOP_TB_SEED) $(TOP_TB_TESTS)
 
-# One-engine build of the same testbench, the reference of the scaling ratio.
-# It starts after the four-engine build, which holds up every other top-level
-# test.
+# One-engine build of the same testbench, the reference of the scaling ratio
+# and the bench of the constant-time tests. It starts after the four-engine
+# build, which holds up every other top-level test.
 TOP_ONE_DIR := $(BUILD)/top_one_engine
 
 .PHONY: top-one-bench test-top-scaling
@@ -42,28 +43,45 @@ top-one-bench: | top-bench
 	  TOP_TB_HEADER=0 scripts/run_test.sh --time top-one-bench \
 	  dv/tb/run_top.sh $(TOP_ONE_DIR) $(TOP_TB_SEED) > $(TOP_ONE_DIR)/bench.log 2>&1 || true
 
-# Scaling in CI takes one sign per queue, 16 in all, and no long jobs beside
-# them. The ratio is taken over completions 3 to 11 on both builds.
-TOP_SCALING_PLUSARGS ?= +SCALING_PER_QUEUE=1
+# The constant-time tests and fault_ec run one job at a time, so they run on
+# the one-engine build, where they take the same cycles and figures as on four
+# engines at less than half the CPU time.
+TOP_ONE_TESTS ?= ct_rsa_sign ctime fault_ec
+
+TESTS += test-top-one-engine
+
+.PHONY: test-top-one-engine
+
+test-top-one-engine: top-one-bench
+	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) JOBS=$(JOBS) TOP_TB_BUILD=0 TOP_TB_HEADER=0 TOP_TB_PLUSARGS="$(TOP_TB_PLUSARGS)" \
+	  scripts/run_test.sh $@ dv/tb/run_top.sh $(TOP_ONE_DIR) $(TOP_TB_SEED) $(TOP_ONE_TESTS)
+
+# Scaling in CI takes 12 signs on four engines and 8 on one, and no long jobs
+# beside them. The ratio is taken over completions 3 to 7 on both builds, and
+# the four-engine run needs a round of signs after the window to keep every
+# engine busy to its end.
+TOP_SCALING_PLUSARGS ?= +SCALING_SIGNS=12
+TOP_SCALING_ONE_PLUSARGS ?= +SCALING_SIGNS=8
 
 TESTS += test-top-scaling
 
 test-top-scaling: top-bench top-one-bench
 	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) JOBS=$(JOBS) TOP_TB_BUILD=0 TOP_TB_HEADER=0 TOP_SCALING_MIXED=0 \
-	  TOP_TB_PLUSARGS="$(TOP_SCALING_PLUSARGS)" \
+	  TOP_TB_PLUSARGS="$(TOP_SCALING_PLUSARGS)" TOP_ONE_PLUSARGS="$(TOP_SCALING_ONE_PLUSARGS)" \
 	  scripts/run_test.sh $@ dv/tb/run_long.sh $(TOP_TB_DIR) $(TOP_ONE_DIR) $(TOP_TB_SEED) scaling
 
 # Long runs outside CI: function reset and tamper at every stage of a job,
 # sign throughput on four engines against a one-engine build, CRT signs with
-# moduli one bit short at 3,072 and 4,096 bits, sign at P-384 and P-521, and
-# verify, ECDH and keygen at every curve, and the constant-time sweeps of
-# every secret operation over 64 random keys and all edge values. Each P-521
-# sweep simulates about 40 million cycles, close to four CPU-hours at the
-# testbench's speed of about 3,000 cycles per second, hence the time limit.
+# moduli one bit short at 3,072 and 4,096 bits, sign at P-384 and P-521,
+# verify, ECDH and keygen at every curve, every X25519 case, and the
+# constant-time sweeps of every secret operation over 64 random keys and all
+# edge values. Each P-521 sweep simulates about 40 million cycles, close to
+# four CPU-hours at the testbench's speed of about 3,000 cycles per second,
+# hence the time limit.
 TOP_LONG_TESTS ?= ct_ecdh_p521 ct_sign_p521 ct_keygen_p521 flr_stages tamper_stages scaling \
-                  ct_ecdh_p384 ct_sign_p384 ct_keygen_p384 ct_rsa_sign rsa_short sign_curves curves \
+                  ct_ecdh_p384 ct_sign_p384 ct_keygen_p384 ct_rsa_sign ctime rsa_short sign_curves curves \
                   ct_x25519 ct_ecdh ct_keygen ct_rsa_public_4096 ct_rsa_public_3072 ct_rsa_public \
-                  fault_x25519 fault_rsa
+                  fault_x25519 fault_rsa x25519_all
 TOP_LONG_PLUSARGS ?= +CT_KEYS=64 +CT_EDGES
 TOP_LONG_TIMEOUT ?= 21600
 
