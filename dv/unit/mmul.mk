@@ -2,8 +2,15 @@
 MMUL_BUILD := $(BUILD)/mmul
 MMUL_SOURCES := $(shell cat rtl/common.f rtl/lib/lib.f rtl/pkg/engine_pkgs.f rtl/engine/mmul.f rtl/engine/mmul_chk.f 2>/dev/null | grep -v '^-f') \
                 dv/unit/mmul/tb_mmul.sv dv/unit/mmul/mmul_dpi.c
-MMUL_VFLAGS := --binary --timing --assert -Wno-fatal -j $(JOBS) --output-groups 0 --x-assign unique --x-initial unique \
-               -CFLAGS "-O0" -Irtl/pkg -LDFLAGS -lcrypto --top-module tb_mmul
+# Loops are not unrolled and nothing is optimized. Unrolled, the bench is 31 MB of C++ and
+# compiles in about 200 CPU-s. Rolled, it is 13 MB and 120 CPU-s, and the run is no slower at
+# -O0. At -O1 the run drops from 60 to 8 s but the compile doubles. Rolled loops in the
+# multiplier's adder trees read as latches to Verilator, so that warning is off here and left
+# to the lint targets.
+MMUL_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-LATCH -j $(JOBS) --output-groups 0 \
+               --unroll-count 1 --x-assign unique --x-initial unique \
+               -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Irtl/pkg -LDFLAGS -lcrypto \
+               --top-module tb_mmul
 
 # Output bound cases, in a file of their own
 MMUL_SOURCES += dv/unit/mmul/tb_mmul_bound.svh dv/unit/mmul/tb_mmul_stream.svh
