@@ -11,7 +11,8 @@ module msl_ct_pair_tb;
   localparam int RESET_CYCLES = 16;
   localparam int ST_RD_LATENCY = 2;
   localparam longint unsigned JOB_TIMEOUT = 180_000;
-  localparam int NUM_PAIRS = 6;
+  localparam int FULL_PAIRS = 6;
+  localparam int SHORT_PAIRS = 3;
 
   typedef logic [63:0] words_q[$];
 
@@ -52,12 +53,72 @@ module msl_ct_pair_tb;
   initial cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
-  // WATCHDOG
-  localparam longint unsigned RUN_LIMIT = (NUM_PAIRS + 1) * JOB_TIMEOUT;
+  // PAIR SET
+  // The short set puts the key and entropy edges of the full set side by side in fewer pairs,
+  // so every edge value still runs. +pairs=full runs the six pairs one edge at a time.
+  typedef enum {
+    KEY_RANDOM,
+    KEY_ONE,
+    KEY_N_LESS_1,
+    KEY_N_LESS_2,
+    KEY_PATTERN
+  } key_e;
 
+  typedef enum {
+    ENTROPY_RANDOM,
+    ENTROPY_ONES,
+    ENTROPY_ZERO
+  } entropy_e;
+
+  bit full_set;
+  int num_pairs;
+  string set_name;
+  longint unsigned run_limit = JOB_TIMEOUT;
+
+  initial begin
+    if (!$value$plusargs("pairs=%s", set_name)) set_name = "short";
+    if (set_name != "short" && set_name != "full")
+      $fatal(1, "+pairs= must be short or full, not '%s'", set_name);
+    full_set  = set_name == "full";
+    num_pairs = full_set ? FULL_PAIRS : SHORT_PAIRS;
+    run_limit = longint'(num_pairs + 1) * JOB_TIMEOUT;
+  end
+
+  function automatic key_e key_kind(input int pair, input bit second);
+    if (full_set) begin
+      case (pair)
+        1: return second ? KEY_N_LESS_1 : KEY_ONE;
+        2: return second ? KEY_ONE : KEY_N_LESS_2;
+        3: return second ? KEY_PATTERN : KEY_N_LESS_1;
+        default: return KEY_RANDOM;
+      endcase
+    end
+    case (pair)
+      0: return second ? KEY_N_LESS_1 : KEY_ONE;
+      1: return second ? KEY_PATTERN : KEY_N_LESS_2;
+      default: return KEY_RANDOM;
+    endcase
+  endfunction
+
+  function automatic entropy_e entropy_kind(input int pair, input bit second);
+    if (full_set) begin
+      case (pair)
+        4: return second ? ENTROPY_ZERO : ENTROPY_ONES;
+        5: return second ? ENTROPY_ONES : ENTROPY_RANDOM;
+        default: return ENTROPY_RANDOM;
+      endcase
+    end
+    case (pair)
+      0: return second ? ENTROPY_ZERO : ENTROPY_ONES;
+      1: return second ? ENTROPY_ONES : ENTROPY_RANDOM;
+      default: return ENTROPY_RANDOM;
+    endcase
+  endfunction
+
+  // WATCHDOG
   always @(posedge clk) begin
-    if (cycle > RUN_LIMIT) begin
-      $display("TEST ct_pair_watchdog FAIL no end after %0d cycles", RUN_LIMIT);
+    if (cycle > run_limit) begin
+      $display("TEST ct_pair_watchdog FAIL no end after %0d cycles", run_limit);
       $finish;
     end
   end
@@ -160,23 +221,24 @@ module msl_ct_pair_tb;
     return words;
   endfunction
 
-  // Keys and blinding words of each pair: random, then the scalar and entropy edges
-  function automatic void pick_key(input int pair, input bit second, output p256_t d);
-    case (pair)
-      1: d = second ? order - 1 : 1;
-      2: d = second ? 1 : order - 2;
-      3: d = second ? {64'h0, {3{64'h5555555555555555}}} : order - 1;
-      default: d = random_scalar();
+  // Keys and blinding words of each pair
+  function automatic void pick_key(input key_e kind, output p256_t d);
+    case (kind)
+      KEY_ONE:      d = 1;
+      KEY_N_LESS_1: d = order - 1;
+      KEY_N_LESS_2: d = order - 2;
+      KEY_PATTERN:  d = {64'h0, {3{64'h5555555555555555}}};
+      default:      d = random_scalar();
     endcase
   endfunction
 
-  function automatic void pick_entropy(input int pair, input bit second, output words_q words);
+  function automatic void pick_entropy(input entropy_e kind, output words_q words);
     words.delete();
     for (int w = 0; w < SIGN_ENTROPY_WORDS; w++) begin
-      case (pair)
-        4: words.push_back(second ? 64'h0 : '1);
-        5: words.push_back(second ? '1 : {$urandom(), $urandom()});
-        default: words.push_back({$urandom(), $urandom()});
+      case (kind)
+        ENTROPY_ONES: words.push_back('1);
+        ENTROPY_ZERO: words.push_back(64'h0);
+        default:      words.push_back({$urandom(), $urandom()});
       endcase
     end
   endfunction
@@ -242,13 +304,13 @@ module msl_ct_pair_tb;
     rst_n = 1'b1;
     @(negedge clk);
 
-    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+    for (int pair = 0; pair < num_pairs; pair++) begin
       ctx = pair % NUM_CTX;
       e   = random_value();
-      pick_key(pair, 1'b0, d_a);
-      pick_key(pair, 1'b1, d_b);
-      pick_entropy(pair, 1'b0, ent_a);
-      pick_entropy(pair, 1'b1, ent_b);
+      pick_key(key_kind(pair, 1'b0), d_a);
+      pick_key(key_kind(pair, 1'b1), d_b);
+      pick_entropy(entropy_kind(pair, 1'b0), ent_a);
+      pick_entropy(entropy_kind(pair, 1'b1), ent_b);
 
       write_words(ctx, EC_IN_BASE, field_words(e), field_words(e));
       write_words(ctx, EC_KEY_BASE, field_words(d_a), field_words(d_b));
@@ -283,7 +345,7 @@ module msl_ct_pair_tb;
       $display("pair %0d: %0d cycles, d_a %h d_b %h", pair, cycles[$], d_a, d_b);
     end
 
-    if (cycles.size() == NUM_PAIRS) begin
+    if (cycles.size() == num_pairs) begin
       foreach (cycles[i]) begin
         if (cycles[i] != cycles[0]) begin
           $display("pair %0d took %0d cycles, pair 0 took %0d", i, cycles[i], cycles[0]);
@@ -297,11 +359,12 @@ module msl_ct_pair_tb;
     end else begin
       $display("TEST ct_pair_control PASS");
     end
-    if (errors != 0 || cycles.size() != NUM_PAIRS) begin
-      $display("TEST ct_pair_signatures FAIL %0d errors over %0d of %0d pairs", errors,
-               cycles.size(), NUM_PAIRS);
+    if (errors != 0 || cycles.size() != num_pairs) begin
+      $display("TEST ct_pair_signatures FAIL %0d errors over %0d of %0d pairs (%s set)", errors,
+               cycles.size(), num_pairs, set_name);
     end else begin
-      $display("TEST ct_pair_signatures PASS %0d pairs, %0d cycles each", NUM_PAIRS, cycles[0]);
+      $display("TEST ct_pair_signatures PASS %0d pairs (%s set), %0d cycles each", num_pairs,
+               set_name, cycles[0]);
     end
     $finish;
   end
