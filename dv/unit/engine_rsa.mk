@@ -22,12 +22,13 @@ define engine_rsa_run
 endef
 
 # One key per size, the edge values and refused keys at 2,048 bits, and at 3,072 bits a
-# second sign from a loaded key, a second public job and the refused keys. RSA-4096 key
-# loads and public jobs. Signatures checked again by Python cryptography.
+# second public job and the refused keys. RSA-4096 key loads and public jobs. The blinding
+# edges share their sign jobs with the message edges, and the short modulus signs from a
+# loaded key only. Signatures checked again by Python cryptography.
 test-engine-rsa: engine-bench
-	$(call engine_rsa_run,--keys 1 --edge-sizes 2048,sim,7)
+	$(call engine_rsa_run,--keys 1 --edge-sizes 2048 --merged-edges,sim,3)
 
-# The edge values at 3,072 bits as well, outside make test
+# Every edge value in a job of its own at 2,048 and 3,072 bits, outside make test
 test-engine-rsa-edges: engine-bench
 	$(call engine_rsa_run,--keys 1 --edge-sizes $(ENGINE_RSA_EDGE_SIZES),edges,10)
 

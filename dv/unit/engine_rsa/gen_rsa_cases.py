@@ -71,6 +71,10 @@ def main():
                              "not given)")
     parser.add_argument("--flip-sizes", default="2048",
                         help="sizes with a sign whose s_q gets one bit flipped by the bench")
+    parser.add_argument("--merged-edges", action="store_true",
+                        help="fewer sign jobs: the blinding edges share a job with the message "
+                             "edges, the short modulus signs from a loaded key only, and the "
+                             "sizes outside the edge sizes take one sign")
     parser.add_argument("--out")
     parser.add_argument("--check", help="signature file to verify")
     parser.add_argument("--min-count", type=int, default=1)
@@ -112,7 +116,9 @@ def main():
             # SHORT SET, so that each program of the size takes two jobs
             key, m, r_p, r_q, message = first
             n = key["p"] * key["q"]
-            lines.append(job_line(f"rsa{bits}_key0", bits, "loaded_sign", key, m, r_p, r_q, message))
+            if not args.merged_edges:
+                lines.append(job_line(f"rsa{bits}_key0", bits, "loaded_sign", key, m, r_p, r_q,
+                                      message))
             lines.append(job_line(f"rsa{bits}_m_n_less_1", bits, "public", key, n - 1, 0, 0))
             lines += refused_loads(bits, key)
         elif args.keys < 8:
@@ -121,12 +127,18 @@ def main():
             n = key["p"] * key["q"]
             message = b"edge"
             m = pkcs1(message, nbytes)
-            lines.append(job_line(f"rsa{bits}_r_zero", bits, "sign", key, m, 0, 0, message))
-            lines.append(job_line(f"rsa{bits}_r_ones", bits, "sign", key, m, MASK64, MASK64,
-                                  message))
+            if args.merged_edges:
+                # The zero message takes zero blinding words and the message one all-ones words
+                blinds = {"m_zero": (0, 0), "m_one": (MASK64, MASK64)}
+            else:
+                blinds = {}
+                lines.append(job_line(f"rsa{bits}_r_zero", bits, "sign", key, m, 0, 0, message))
+                lines.append(job_line(f"rsa{bits}_r_ones", bits, "sign", key, m, MASK64, MASK64,
+                                      message))
             for name, value in (("m_zero", 0), ("m_one", 1), ("m_n_less_1", n - 1)):
-                lines.append(job_line(f"rsa{bits}_{name}", bits, "sign", key, value,
-                                      rng.getrandbits(64), rng.getrandbits(64)))
+                r_p, r_q = rng.getrandbits(64), rng.getrandbits(64)
+                r_p, r_q = blinds.get(name, (r_p, r_q))
+                lines.append(job_line(f"rsa{bits}_{name}", bits, "sign", key, value, r_p, r_q))
                 lines.append(job_line(f"rsa{bits}_{name}", bits, "public", key, value, 0, 0))
             lines.append(job_line(f"rsa{bits}_dp_one", bits, "sign", key, m, rng.getrandbits(64),
                                   rng.getrandbits(64), status="fault", dp=1))
@@ -135,9 +147,10 @@ def main():
                                   dp=key["p"] - 2))
             short = make_key(bits, rng, short=True, p_below_q=True)
             message = b"short modulus"
-            lines.append(job_line(f"rsa{bits}_short_p_below_q", bits, "sign", short,
-                                  pkcs1(message, nbytes), rng.getrandbits(64),
-                                  rng.getrandbits(64), message))
+            r_p, r_q = rng.getrandbits(64), rng.getrandbits(64)
+            if not args.merged_edges:
+                lines.append(job_line(f"rsa{bits}_short_p_below_q", bits, "sign", short,
+                                      pkcs1(message, nbytes), r_p, r_q, message))
             lines.append(job_line(f"rsa{bits}_short_p_below_q", bits, "public", short,
                                   rng.randrange(short["p"] * short["q"]), 0, 0))
             lines.append(job_line(f"rsa{bits}_short_p_below_q", bits, "loaded_sign", short,
