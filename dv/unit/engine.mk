@@ -1,11 +1,14 @@
 # Sequencer bench and the instruction-level model of the microcode
 ENGINE_BUILD := $(BUILD)/engine
 ENGINE_SEED ?= 1
-# Per-cycle code at -O1, the run-once constructors at -O0 to shorten the build: the run is
-# about 10 s at -O2 and 19 s at -O1, while -O1 halves the 290 CPU-s compile. Output files
-# are not grouped, so that a mutant rebuild takes most objects from the compiler cache.
-ENGINE_VFLAGS := --binary --timing --assert -O2 -Wno-fatal -j $(JOBS) --output-groups 0 --x-assign unique \
-                 --x-initial unique -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+# Per-cycle code at -O1, the run-once constructors at -O0 to shorten the build. The run is
+# about 10 s at -O2 and 19 s at -O1, while -O1 halves the 290 CPU-s compile. Loops are not
+# unrolled, which halves the C++ again for a slower run. Output files are not grouped, so that
+# a mutant rebuild takes most objects from the compiler cache. Rolled loops in the multiplier's
+# adder trees read as latches to Verilator, so that warning is left to the lint targets.
+ENGINE_VFLAGS := --binary --timing --assert -O2 -Wno-fatal -Wno-LATCH -j $(JOBS) --output-groups 0 \
+                 --unroll-count 1 --x-assign unique --x-initial unique \
+                 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 # The bench ROM adds the hazard programs and label addresses to the shipped microcode
 ENGINE_RTL := $(ENGINE_BUILD)/common.f -f rtl/lib/lib_chk.f -f rtl/engine/mmul.f \
               -f rtl/engine/datapath.f -f rtl/engine/engine.f \
