@@ -34,10 +34,45 @@ def negated_inverse(n, bits):
     return -pow(n, -1, 1 << bits) % (1 << bits)
 
 
+class WordMemory:
+    """Context words in one byte array, so that an operand is read or written in one slice"""
+
+    def __init__(self, words):
+        self.words = words
+        self.data = bytearray(8 * words)
+
+    def check(self, addr, nwords):
+        if addr < 0 or nwords < 0 or addr + nwords > self.words:
+            raise IndexError(f"words {addr} to {addr + nwords - 1} outside the context")
+
+    def __len__(self):
+        return self.words
+
+    def __getitem__(self, addr):
+        self.check(addr, 1)
+        return int.from_bytes(self.data[8 * addr:8 * addr + 8], "little")
+
+    def __setitem__(self, addr, value):
+        self.check(addr, 1)
+        self.data[8 * addr:8 * addr + 8] = value.to_bytes(8, "little")
+
+    def __iter__(self):
+        for addr in range(self.words):
+            yield int.from_bytes(self.data[8 * addr:8 * addr + 8], "little")
+
+    def read(self, addr, nwords):
+        self.check(addr, nwords)
+        return int.from_bytes(self.data[8 * addr:8 * (addr + nwords)], "little")
+
+    def write(self, addr, nwords, value):
+        self.check(addr, nwords)
+        self.data[8 * addr:8 * (addr + nwords)] = value.to_bytes(8 * nwords, "little")
+
+
 class Engine:
     def __init__(self, code):
         self.code = code
-        self.mem = [0] * ucode_asm.CTX_WORDS
+        self.mem = WordMemory(ucode_asm.CTX_WORDS)
         self.cache = [None, None]
         self.scalar = [0, 0]
         self.digit = None
@@ -54,13 +89,12 @@ class Engine:
 
     # MEMORY
     def read(self, addr, nwords):
-        return sum(self.mem[addr + i] << (64 * i) for i in range(nwords))
+        return self.mem.read(addr, nwords)
 
     def write(self, addr, nwords, value):
         if value < 0 or value >= 1 << (64 * nwords):
             raise ModelError(f"value does not fit {nwords} words at {addr}")
-        for i in range(nwords):
-            self.mem[addr + i] = (value >> (64 * i)) & MASK64
+        self.mem.write(addr, nwords, value)
 
     def modulus(self, sel, words):
         entry = self.cache[sel]
