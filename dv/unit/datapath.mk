@@ -2,9 +2,12 @@
 DATAPATH_BUILD := $(BUILD)/datapath
 DATAPATH_SEED ?= 1
 # Output files are not grouped, so that a mutant rebuild takes all but one object from the compiler
-# cache. The runs take a few seconds, so the build is what counts and nothing is optimized.
-DATAPATH_VFLAGS := --binary --timing --assert -O2 -Wno-fatal -j $(JOBS) --output-groups 0 --x-assign unique \
-                   --x-initial unique -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Irtl/pkg
+# cache. The runs take a few seconds, so the build is what counts. Nothing is optimized and loops
+# are not unrolled, which shortens the C++. Rolled loops read as latches to Verilator, so that
+# warning is left to the lint targets.
+DATAPATH_VFLAGS := --binary --timing --assert -O2 -Wno-fatal -Wno-LATCH -j $(JOBS) --output-groups 0 \
+                   --unroll-count 1 --x-assign unique --x-initial unique \
+                   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Irtl/pkg
 DATAPATH_RTL := -f rtl/common.f -f rtl/lib/lib_chk.f -f rtl/engine/datapath.f \
                 -f rtl/engine/datapath_chk.f
 
