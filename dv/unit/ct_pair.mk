@@ -2,13 +2,14 @@
 CT_PAIR_DIR := $(BUILD)/ct_pair
 CT_PAIR_SEED ?= 1
 CT_PAIR_RTL := -f rtl/lib/lib_chk.f $(addprefix -f ,$(sort $(wildcard rtl/engine/*.f)))
-# The run is short next to the build of two engines, so per-cycle code is compiled at -O1 and
-# loops are not unrolled, which halves the C++ for a slower run. Modules are not
-# inlined, so both engines share one copy of the engine code. Rolled loops in the multiplier's
-# adder trees read as latches to Verilator, so that warning is left to the lint targets.
+# The run is short next to the build of two engines, so per-cycle code is compiled at -Og and
+# loops are not unrolled. The three pairs simulate in 33 CPU-s against 29 at -O1, and the
+# build took about 70 CPU-s against 128. Modules are not inlined, so both engines share one
+# copy of the engine code. Rolled loops in the multiplier's adder trees read as latches to
+# Verilator, so that warning is left to the lint targets.
 CT_PAIR_VFLAGS := --binary --timing --assert -O2 --inline-mult 1 --unroll-count 1 -Wno-LATCH \
                   -LDFLAGS -lcrypto -j $(JOBS) \
-                  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+                  -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
                   --x-assign unique --x-initial unique --timescale 1ns/10ps -Wno-fatal \
                   -Irtl/pkg -Idv/common -Iformal
 
