@@ -2,15 +2,16 @@
 MMUL_BUILD := $(BUILD)/mmul
 MMUL_SOURCES := $(shell cat rtl/common.f rtl/lib/lib.f rtl/pkg/engine_pkgs.f rtl/engine/mmul.f rtl/engine/mmul_chk.f 2>/dev/null | grep -v '^-f') \
                 dv/unit/mmul/tb_mmul.sv dv/unit/mmul/mmul_dpi.c
-# Loops are not unrolled and nothing is optimized. Unrolled, the bench is 31 MB of C++ and
-# compiles in about 200 CPU-s. Rolled, it is 13 MB and 120 CPU-s, and the run is no slower at
-# -O0. At -O1 the run drops from 60 to 8 s but the compile doubles. Rolled loops in the
-# multiplier's adder trees read as latches to Verilator, so that warning is off here and left
-# to the lint targets.
+# Loops are not unrolled and per-cycle code is compiled at -Og. Unrolled, the bench is 31 MB
+# of C++ and compiles in about 200 CPU-s at -O0. Rolled, it is 13 MB and compiles in 120 CPU-s
+# at -O0, 130 at -Og and 250 at -O1, and the w64 run takes 61, 12 and 8 s. The bound build runs
+# for 2 s, so it stays at -O0. Rolled loops in the multiplier's adder trees read as latches to
+# Verilator, so that warning is off here and left to the lint targets.
 MMUL_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-LATCH -j $(JOBS) --output-groups 0 \
-               --unroll-count 1 --x-assign unique --x-initial unique \
-               -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Irtl/pkg -LDFLAGS -lcrypto \
+               --unroll-count 1 --x-assign unique --x-initial unique -Irtl/pkg -LDFLAGS -lcrypto \
                --top-module tb_mmul
+MMUL_OPT := -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+MMUL_BOUND_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # Output bound cases, in a file of their own
 MMUL_SOURCES += dv/unit/mmul/tb_mmul_bound.svh dv/unit/mmul/tb_mmul_stream.svh
@@ -19,12 +20,12 @@ MMUL_VFLAGS += -Idv/unit/mmul
 TESTS += test-mmul test-mmul-w16
 
 $(MMUL_BUILD)/w64/tb_mmul: $(MMUL_SOURCES)
-	$(VERILATOR) $(MMUL_VFLAGS) -f rtl/common.f -f rtl/engine/mmul.f -f rtl/engine/mmul_chk.f rtl/chk/msl_fifo_chk.sv rtl/chk/msl_ram_1r1w_chk.sv \
+	$(VERILATOR) $(MMUL_VFLAGS) $(MMUL_OPT) -f rtl/common.f -f rtl/engine/mmul.f -f rtl/engine/mmul_chk.f rtl/chk/msl_fifo_chk.sv rtl/chk/msl_ram_1r1w_chk.sv \
 	  dv/unit/mmul/tb_mmul.sv dv/unit/mmul/mmul_dpi.c -GWORD_BITS=64 -GLANES=8 \
 	  -Mdir $(MMUL_BUILD)/w64 -o tb_mmul >$(MMUL_BUILD)/build-w64.log 2>&1 || (tail -40 $(MMUL_BUILD)/build-w64.log; false)
 
 $(MMUL_BUILD)/w16/tb_mmul: $(MMUL_SOURCES)
-	$(VERILATOR) $(MMUL_VFLAGS) -f rtl/common.f -f rtl/engine/mmul.f -f rtl/engine/mmul_chk.f rtl/chk/msl_fifo_chk.sv rtl/chk/msl_ram_1r1w_chk.sv \
+	$(VERILATOR) $(MMUL_VFLAGS) $(MMUL_OPT) -f rtl/common.f -f rtl/engine/mmul.f -f rtl/engine/mmul_chk.f rtl/chk/msl_fifo_chk.sv rtl/chk/msl_ram_1r1w_chk.sv \
 	  dv/unit/mmul/tb_mmul.sv dv/unit/mmul/mmul_dpi.c -GWORD_BITS=16 -GLANES=2 \
 	  -Mdir $(MMUL_BUILD)/w16 -o tb_mmul >$(MMUL_BUILD)/build-w16.log 2>&1 || (tail -40 $(MMUL_BUILD)/build-w16.log; false)
 
@@ -45,7 +46,7 @@ MMUL_BOUND_PARAMS := -GWORD_BITS=16 -GLANES=2 -GSMALL_SLOTS=4 -GSMALL_WORDS=4 -G
 TESTS += test-mmul-bound
 
 $(MMUL_BUILD)/bound/tb_mmul: $(MMUL_SOURCES)
-	$(VERILATOR) $(MMUL_VFLAGS) -f rtl/common.f -f rtl/engine/mmul.f -f rtl/engine/mmul_chk.f rtl/chk/msl_fifo_chk.sv rtl/chk/msl_ram_1r1w_chk.sv \
+	$(VERILATOR) $(MMUL_VFLAGS) $(MMUL_BOUND_OPT) -f rtl/common.f -f rtl/engine/mmul.f -f rtl/engine/mmul_chk.f rtl/chk/msl_fifo_chk.sv rtl/chk/msl_ram_1r1w_chk.sv \
 	  dv/unit/mmul/tb_mmul.sv dv/unit/mmul/mmul_dpi.c $(MMUL_BOUND_PARAMS) \
 	  -Mdir $(MMUL_BUILD)/bound -o tb_mmul >$(MMUL_BUILD)/build-bound.log 2>&1 || (tail -40 $(MMUL_BUILD)/build-bound.log; false)
 
