@@ -2,8 +2,9 @@
 ROT_F := rtl/msl_pke_rot.f
 ROT_CHK_F := rtl/msl_pke_rot_chk.f
 ROT_TB_DIR := $(BUILD)/rot
-# The run takes about 30 CPU-s against a build of 500 at -O2, so per-cycle code is compiled at -O1
-ROT_VFLAGS := --binary --timing --assert -O2 -LDFLAGS -lcrypto -j $(JOBS) \
+# The run takes about 40 CPU-s against a build of 170 at -O1, so per-cycle code is compiled at -O1.
+# Functions split at 3,000 statements cut the build by about 30 CPU-s with the run unchanged.
+ROT_VFLAGS := --binary --timing --assert -O2 --output-split-cfuncs 3000 -LDFLAGS -lcrypto -j $(JOBS) \
               -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
               --x-assign unique --x-initial unique -Wno-fatal -Irtl/pkg -Idv/common -Idv/tb
 ROT_TB_SOURCES := dv/common/msl_ossl_pkg.sv dv/common/msl_ossl_dpi.c dv/common/msl_ossl_point.c \
