@@ -519,25 +519,119 @@ def equiv_one(row, build):
     if settings.get("engine") == "sat":
         return matched_one(top, work, tree, params, started)
     free = [f for f in settings["free"].split(",") if f and f != "-"]
-    verdict = lockstep_one(settings, top, work, tree, free, params, EQUIV_DIR / f"m{row['id']}.sv", started)
+    relation = settings.get("relation") or "-"
+    relation_text = ""
+    if relation != "-":
+        if not (EQUIV_DIR / relation).exists():
+            return f"FAIL no relation file {relation}"
+        relation_text = (EQUIV_DIR / relation).read_text()
+    own = EQUIV_DIR / f"m{row['id']}.sv"
+    checks = relation_text + (own.read_text() if own.exists() else "")
+    verdict = lockstep_one(settings, top, work, tree, free, params, checks, started)
     if not verdict.startswith("PASS"):
         return verdict
-    # Each reader of the free registers must ignore them where the row's invariant does not hold
     readers = [r for r in (settings.get("readers") or "-").split(",") if r != "-"]
+    design = settings.get("fanout") or "-"
+    if design != "-":
+        registers = [f for f in free if f not in read_ports(work / "ref_ports.txt")]
+        found = fanout_one(design, top, free, registers, readers, work)
+        if not found.startswith("PASS"):
+            return found
+        verdict += f", {found[5:]}"
+
+    # Each reader of the free signals must ignore them where the row's invariant does not hold. The
+    # relation the top proof asserts on its outputs is assumed on the reader's inputs, word for word.
     for reader in readers:
         part = work / reader
         part.mkdir(parents=True, exist_ok=True)
-        checks = EQUIV_DIR / f"m{row['id']}_{reader}.sv"
-        if not checks.exists():
-            return f"FAIL no checks file {checks.name} for reader {reader}"
-        result = lockstep_one(settings, reader, part, tree, free, params, checks, started)
+        own = EQUIV_DIR / f"m{row['id']}_{reader}.sv"
+        if not own.exists() and not relation_text:
+            return f"FAIL no checks file {own.name} for reader {reader}"
+        checks = re.sub(r"\bassert\b", "assume", relation_text) + (own.read_text() if own.exists() else "")
+        result = lockstep_one(settings, reader, part, tree, free, params, checks, started, reader=True)
         if not result.startswith("PASS"):
             return f"FAIL reader {reader}: {result[5:]}"
-    return verdict + (f", free registers ignored by {', '.join(readers)} where the invariant fails" if readers else "")
+    return verdict + (f", free signals ignored by {', '.join(readers)} where the invariant fails" if readers else "")
 
 
-def lockstep_one(settings, top, work, tree, free, params, checks_file, started):
-    """Lock-step k-induction of the two copies of top, all registers compared except the free ones."""
+# The free registers' bits and their aliases are split into nets of their own, the combinational
+# cone behind them is mapped to gates and every gate whose output nothing uses is removed. A gate
+# left that reads one of those nets is a reader, and the file of its logic names its module.
+# Multipliers stay whole and are kept as readers when anything uses them.
+FANOUT_CHECK = """read_slang -f rtl/msl_pke.f {design} --top {shell}
+hierarchy -top {shell}
+proc
+splitnets {wires}
+select -set free {names}
+select -assert-min 1 @free
+select -set cone @free %co*:-$dff,$adff,$dffe,$adffe,$sdff,$sdffe,$sdffce,$aldff,$mem_v2
+techmap @cone t:$mul %d
+opt_clean
+select -set readers @free %x*:+[$nothing] %co1 t:* %i
+select @readers
+write_rtlil -selected {output}
+"""
+INSTANCE = re.compile(r"^\s*(\w+)\s*(?:#\s*\(|\w+\s*\()", re.M)
+
+
+def module_files():
+    return {path.stem: path for path in (ROOT / "rtl").rglob("*.sv")}
+
+
+def instantiated(path, files):
+    return {name for name in INSTANCE.findall(path.read_text()) if name in files and name != path.stem}
+
+
+def inside(top):
+    """Modules below top that nothing outside top's own subtree instantiates."""
+    files = module_files()
+    below, queue = set(), [top]
+    while queue:
+        for name in instantiated(files[queue.pop()], files) - below:
+            below.add(name)
+            queue.append(name)
+    users = {}
+    for name, path in files.items():
+        for child in instantiated(path, files):
+            users.setdefault(child, set()).add(name)
+    return {name for name in below if users.get(name, set()) <= below | {top}}
+
+
+def fanout_one(design, top, free, registers, readers, work):
+    """Every module whose logic reads a free register is top, a module only top holds, or a listed reader."""
+    if not registers:
+        return "FAIL no free register to trace"
+    if not (ROOT / design).exists():
+        return f"FAIL no fanout design {design}"
+    shell = re.search(r"^module\s+(\w+)", (ROOT / design).read_text(), re.M).group(1)
+    part = work / "fanout"
+    part.mkdir(parents=True, exist_ok=True)
+    output = part / "readers.il"
+    output.unlink(missing_ok=True)
+    (part / "fanout.ys").write_text(FANOUT_CHECK.format(
+        design=design, shell=shell, output=output,
+        names=" ".join(f"w:*.{r} w:*.{r}[*" for r in registers),
+        wires=" ".join(f"w:*{f}*" for f in free)))
+    code = tool(["yosys", "-q", "-l", str(part / "fanout.log"), "-s", str(part / "fanout.ys")], ROOT,
+                part / "fanout.out", EQUIV_SECONDS)
+    if code != 0 or not output.exists():
+        return f"FAIL fanout check ended without a result (exit {code}), see {part / 'fanout.log'}"
+    modules = set()
+    for cell in re.findall(r"((?:  attribute .*\n)*)  cell ", output.read_text()):
+        source = re.search(r'attribute \\src "([^"]*)"', cell)
+        if not source:
+            return f"FAIL a reader of {', '.join(registers)} has no source, see {output}"
+        modules |= {Path(item.split(":")[0]).stem for item in source.group(1).split("|")}
+    unproved = sorted(modules - {top} - set(readers) - inside(top))
+    if unproved:
+        return f"FAIL {', '.join(unproved)} read {', '.join(registers)} and have no proof"
+    outside = sorted(modules & set(readers))
+    return f"PASS {', '.join(registers)} read outside {top} only by {', '.join(outside) or 'none'}"
+
+
+def lockstep_one(settings, top, work, tree, free, params, checks, started, reader=False):
+    """Lock-step k-induction of the two copies of top, all registers compared except the free ones.
+    The top must hold every free signal, and a reader at least one of them as an input."""
     for name, source in (("ref", ROOT), ("mut", tree)):
         code = prepare_side(source, top, name, work, EQUIV_SECONDS, params=params)
         if code != 0:
@@ -546,12 +640,15 @@ def lockstep_one(settings, top, work, tree, free, params, checks_file, started):
     exposed = read_ports(work / "ref_exposed.txt")
     if read_ports(work / "mut_ports.txt") != ports or read_ports(work / "mut_exposed.txt") != exposed:
         return "FAIL the two copies differ in ports or register names"
-    for name in free:
-        if not any(is_free(n, [name]) for n in exposed):
-            return f"FAIL free signal {name} not found in {top}"
+    if reader:
+        if not any(is_free(n, free) and d == "input" for n, (d, _) in ports.items()):
+            return f"FAIL no free signal is an input of {top}"
+    else:
+        for name in free:
+            if not any(is_free(n, [name]) for n in exposed):
+                return f"FAIL free signal {name} not found in {top}"
     if "clk" not in ports or "rst_n" not in ports:
         return f"FAIL {top} has no clk and rst_n inputs"
-    checks = checks_file.read_text() if checks_file.exists() else ""
     (work / "equiv_top.sv").write_text(wrapper(ports, exposed, free, checks))
     (work / "equiv.sby").write_text(
         "[options]\nmode prove\n"
