@@ -624,7 +624,7 @@ def fanout_one(design, top, free, registers, readers, work):
         modules |= {Path(item.split(":")[0]).stem for item in source.group(1).split("|")}
     unproved = sorted(modules - {top} - set(readers) - inside(top))
     if unproved:
-        return f"FAIL {', '.join(unproved)} read {', '.join(registers)} and have no proof"
+        return f"FAIL no proof for {', '.join(unproved)}, whose gates read {', '.join(registers)}"
     outside = sorted(modules & set(readers))
     return f"PASS {', '.join(registers)} read outside {top} only by {', '.join(outside) or 'none'}"
 
