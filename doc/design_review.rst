@@ -7,8 +7,12 @@ through it (operations that meet on the same state, full queues, errors and
 resets in mid-operation) and recomputed its budgets. A second reading of the
 plan against the requirements added cases S1 to S5. Each row below gives the
 failing case, its severity, the fix that is now part of the design or the
-specification, and the test or run that covers it. A row whose feature is not
-built yet says so, and the feature is listed in the README's known issues.
+specification, and the test or run that covers it. A test is named by its make
+target and by the case or verdict name of its bench, and a bound checker's
+assertion by its label. Targets that ``make ci`` does not run are marked
+outside CI. Where a row has no test, or covers only part of its case, the cell
+says what is left out. A row whose feature is not built yet says so, and the
+feature is listed in the README's known issues.
 
 First review
 ------------
@@ -28,48 +32,59 @@ First review
      - high
      - Blind with r times 8ll', so the multiple annihilates both groups, and
        run the ladder over 573 bits
-     - ``test-engine-x25519`` group x25519_twist (u = 2 and two random twist
-       points, each with r = 0, all-ones and random), ``test-ucode-model-x25519``,
-       ``test-top`` ct_x25519 (the same three twist points at the ports, each
-       with one of r = 0, all-ones and random, and every pairing in
-       ``test-top-long``)
+     - ``test-engine-x25519`` group ``x25519_twist`` (u = 2 with r = 0 and
+       all-ones). ``test-engine-x25519-sweep`` (outside CI) adds u = 2 with a
+       random r and two random twist points, each with r = 0, all-ones and
+       random. ``test-ucode-model-x25519`` runs u = 2 and two random twist
+       points with all three blinding words. ``test-top-long`` ct_x25519
+       (outside CI) takes u = 2 and the same two twist points at the ports in
+       every pairing with r = 0, all-ones and random
    * - R2
      - A subtraction that selects by the sign of a - b + 2N always takes
        a - b + 2N, so 5 - 3 gives 2N + 2 and the next product leaves [0, 2N)
      - high
      - Add returns a + b - 2N when not negative, else a + b. Subtract returns
        a - b when not negative, else a - b + 2N
-     - ``test-addsub`` (a = b, a = 0, b = 2N - 1), bound assertion on
-       multiplier outputs
+     - ``test-addsub`` and ``test-addsub-w16`` cases ``add_*``, ``sub_*`` and
+       ``dbl_*`` with a = b, a = 0, b = 2N - 1 and both 2N - 1 at every size.
+       The ``msl_mmul_chk`` assertion ``result_below_twice_modulus`` checks
+       every product in the multiplier and engine benches
    * - R3
      - The RSA window loop rewrites T_p 35 to 70 cycles after a product that
        streams T_p as B issued, so every CRT sign ends FAULT
      - high
      - Read locks held until each unit's last read, writers stall, and an
        assertion checks that no write hits a locked register
-     - ``test-seq`` (write-after-read on a multiplier source),
-       ``test-engine-rsa`` (every window's scan rewrites the entry register
-       that the product of the window before reads)
+     - ``test-seq`` case ``rsa_public_rsa2048``, the bench's write-after-read
+       program (``dv/unit/engine/ucode/war.py``), and ``test-engine-rsa``,
+       where every window's scan rewrites the register that the last product of
+       the window before reads as A. In both the ``msl_engine_chk`` assertion
+       ``no_write_to_locked_register`` fails on a write to a register that a
+       command in flight has still to read
    * - R4
      - An operand split at a 4 KiB boundary is read as two bursts with
        different IDs, the second returns first, and the most significant word
        first range check sees words out of order
      - high
      - Every read burst of one job's staging uses one ID
-     - ``test-dma`` (fields across 4 KiB with reordering across IDs),
-       ``test-top`` sign (operands crossing 4 KiB, reordered responses),
-       ``test-top`` cross_page (eight jobs of four opcodes from four
-       functions staging at once, every input across 4 KiB, responses
-       reordered across IDs, one ID per job's input reads)
+     - ``test-dma`` case ``read_fields`` (a fifth of the fields cross 4 KiB,
+       and the memory returns bursts of different IDs in random order).
+       ``test-top`` sign (operands crossing 4 KiB, reordered responses) and
+       cross_page (eight jobs of four opcodes from four functions staging at
+       once, every input across 4 KiB, responses reordered across IDs, one ID
+       per job's input reads)
    * - R5
      - A job checks slot 7 at decode, the PF zeroizes or reloads slot 7 while
        the job waits, and the job signs with zeros or another tenant's key
      - high
      - Per-slot generation recorded at decode and re-checked at copy grant and
        last beat, KEY_REVOKED on mismatch, KEY_LOAD onto a valid slot refused
-     - ``test-keystore`` (zeroize against copy), ``test-top`` keyslot
-       (zeroize and reload while slot jobs wait). A zeroize during the copy
-       itself cannot be aimed at from the ports
+     - ``test-keystore`` case ``zeroize_copy`` (a zeroize, and a zeroize
+       followed by a reload for the same owner, between decode and copy, both
+       ending KEY_REVOKED). ``test-dispatch`` case ``key_load`` (KEY_LOAD onto
+       a valid slot refused). ``test-top`` keyslot (zeroize and reload while
+       slot jobs wait). A zeroize during the copy itself cannot be aimed at
+       from the ports
    * - R6
      - A KEY_LOAD for slot 7 with mask {3} survives the FLR of VF 3 and later
        makes the slot valid for the next tenant
@@ -77,8 +92,12 @@ First review
      - KEY_LOAD reserves the slot at decode (LOADING, target mask), and a
        zeroize, FLR of a masked function or tamper cancels it with
        KEY_REVOKED
-     - ``test-keystore`` (load races), ``test-top`` keyslot (FLR and
-       zeroize during KEY_LOAD)
+     - ``test-keystore`` case ``key_load_races`` (a zeroize and an FLR of the
+       target function against a KEY_LOAD whose read is held, both ending
+       KEY_REVOKED). ``test-dispatch`` case ``rsa_load_stops`` (an RSA KEY_LOAD
+       stopped by a falling enable, a PF FLR, tamper and an FLR of a target
+       function, in the program and in the slot write, each leaving the slot
+       empty). ``test-top`` keyslot (FLR and zeroize during KEY_LOAD)
    * - R7
      - Queue 5 is disabled with jobs in flight and rebound, and the old jobs
        write completions into the new ring. On ERROR, younger jobs leave a
@@ -87,60 +106,79 @@ First review
      - Disable stops fetching only, IDLE status, base, size and binding writes
        only while disabled and IDLE, and after a completion-write error the
        remaining jobs retire without completions and are counted
-     - ``test-qm``, ``test-top`` disable_rebind and cpl_error
+     - ``test-qm`` cases ``qm_stop_in_flight`` (a queue disabled with jobs in
+       flight fetches no more and completes the fetched ones) and
+       ``qm_cpl_error`` (younger jobs retire without completions and DROPPED
+       counts them). ``test-top`` disable_rebind (base and binding writes
+       refused while a descriptor fetch is outstanding, then a rebind once
+       IDLE) and cpl_error
    * - R8
      - With an 8-cycle quotient loop and a RAM round trip between dependent
        products, RSA-2048 CRT sign needs 197,000 to 204,000 cycles
      - high
      - Quotient loop of at most 7 cycles, result forwarding into dependent
        products, verify with e in 2-bit windows
-     - ``test-mmul`` figures, and ``test-engine-rsa`` measures the sign at the
-       engine ports. A consumer now starts from word 0 formed ahead of the
-       resolve pipe and takes the B words of its first iteration from the
-       pipe, so two interleaved 1,024-bit chains advance every 129 cycles
-       (``mmul-figure-pair-chain-1024``, target 128). The sign program writes
-       each chain product to the accumulator it does not read, because a
-       product with its own source as destination waited at issue for the
-       write-back before it. The sign now takes 196,500 cycles (end of work
-       195,905) at the engine ports
+     - ``test-mmul`` cases ``mmul-figure-quotient-loop-256`` and ``-1024``
+       (against 7 cycles), ``mmul-figure-dependent-start-1024`` and
+       ``mmul-figure-pair-chain-1024`` (two interleaved 1,024-bit chains
+       against 128 cycles, which fails at 129 and is a known issue).
+       ``test-engine-rsa`` verdict ``rsa_sign_2048_budget`` checks the RSA-2048
+       CRT sign at the engine ports against 200,000 cycles. The program's fixed
+       length is 196,500 cycles (end of work 195,905)
    * - R9
      - 256-bit products missed their latency and issue interval with eight
        product slots and an 8-cycle loop
      - medium
      - Loop of at most 7 cycles and forwarding, ten slots for products up to
        576 bits
-     - ``test-mmul`` figures
+     - ``test-mmul`` cases ``mmul-figure-interval-256`` and ``-1024`` (issue
+       interval against 4 and 64 cycles), ``mmul-figure-quotient-loop-256`` and
+       ``-1024`` (against 7), and ``mmul-figure-latency-256-chain`` and
+       ``mmul-figure-latency-256-alone`` (against 36, where the second fails
+       and is a known issue)
    * - R10
      - Verify accepts (r + n) times Z unconditionally, so a crafted r' with
        x = r' + (p - n) passes
      - medium
      - Take the (r + n) branch only when r < p - n, a public compare
-     - ``test-engine-ec`` and ``test-ucode-model-nist``, case r_plus_n_crafted
-       of the verify edge files at every curve. ``test-top`` ec_verify
-       (r = x(R) + p - n refused and x(R) above n accepted at P-256, every
-       curve in ``test-top-long`` curves)
+     - ``test-ucode-model`` (P-256) and ``test-ucode-model-nist`` (P-384 and
+       P-521), case ``r_plus_n_crafted`` of the model's verify cases.
+       ``test-engine-ec`` takes case ``r_plus_n_crafted`` of the verify edge
+       file at P-256 only, and ``test-engine-ec-p384`` and
+       ``test-engine-ec-p521`` (outside CI) at the other curves. ``test-top``
+       ec_verify (r = x(R) + p - n refused and x(R) above n accepted at P-256),
+       and ``test-top-long`` curves (outside CI) at every curve
    * - R11
      - An RSA-4096 job at the head of a queue keeps later finished jobs of the
        queue in the job table until no queue can fetch
      - medium
      - Per-queue cap on job-table entries (reset 4), dispatch to the context
        that starts soonest by the engines' public remaining cycles
-     - ``test-qm`` (caps), ``test-dispatch`` (assignment), ``test-top``
+     - ``test-qm`` case ``qm_caps``. ``test-dispatch`` cases ``assignment`` (a
+       new job goes to the engine that frees a context soonest) and
+       ``long_job`` (a job waits for a medium engine rather than take the
+       context behind a long job, four-engine build only). ``test-top``
        long_beside (RSA-4096 public jobs, each followed in its queue by short
-       jobs, beside P-256 signs of two other functions). RSA-4096 sign cannot
-       be loaded yet, so the long job is the public operation
+       jobs, beside P-256 signs of two other functions). The long job is
+       RSA_PUBLIC, and the run has not been repeated with RSA-4096 signs
    * - R12
      - Zeroizing 32 slots at 512 bits per access takes 1,536 cycles
      - medium
      - Four row groups with separate enables zeroized together, 384 cycles
-     - ``test-keystore`` (387 cycles for all 32 full slots)
+     - ``test-keystore`` case ``zeroize_time`` (all 32 slots full, cleared by
+       command and by PF FLR, checked against 512 cycles, 387 and 391 cycles
+       measured) and the ``msl_keystore_chk`` assertion
+       ``zeroize_within_bound``
    * - R13
      - A two-operand add on 512-bit slices needs 16 bank reads per cycle
      - medium
      - One-operand operations at 512 bits per cycle, two-operand operations
        read their operands in two cycles per slice unless one comes from the
        multiplier
-     - ``test-addsub`` figures
+     - ``test-addsub`` cases ``throughput_copy_256`` (one-operand commands one
+       a cycle) and ``throughput_add_256`` (two-operand commands at most one
+       every 2 cycles), and the ``msl_opram_chk`` assertion
+       ``one_read_per_bank``
 
 Second review
 -------------
@@ -162,8 +200,12 @@ Second review
      - high
      - The job's remaining read data is voided, and its context, ID and
        completion are held until every read response has returned
-     - ``test-dma`` (void and busy IDs), ``test-dispatch`` (early end holds
-       the context)
+     - ``test-dma`` case ``void`` (a voided ID stays busy until its last beat,
+       and no word of a voided request reaches the client). ``test-dispatch``
+       case ``early_end`` (a read error while the memory keeps the voided ID
+       busy for 300 more cycles, and the job must not end before then). An
+       early end by a failed range check with reads still outstanding is not
+       aimed at
    * - S2
      - ``flr_done`` pulses while a write of the function waits for its
        response, and the write is later translated through the next tenant's
@@ -171,35 +213,42 @@ Second review
      - high
      - The DMA acknowledges a function reset only after every issued write
        burst of the function has its response, so ``flr_done`` waits for it
-     - ``test-dma`` (FLR with writes outstanding)
+     - ``test-dma`` cases ``flr``, ``flr_cpl`` and ``flr_set`` (a set raised
+       with write bursts of its functions awaiting B, and the bench fails an
+       ack while any of them lacks its response)
    * - S3
      - A P-521 point coordinate x + p is below 2p and passes the curve check,
        and an inline d = 0 gives an all-zero result with SUCCESS
      - high
      - Staging checks every NIST-curve input coordinate below p and every
        inline private key 0 < d < n
-     - ``test-dispatch`` (inline and KEY_LOAD d = 0 and d = n), ``test-top``
-       sign (inline d = 0, n, n + 1 and all-ones), ``test-dispatch``
-       dispatch_range_edges (P-521 x + p refused, ECDH inline d = 0 refused,
-       every bound - 1 and bound), ``test-top`` ecdh ((x + p, y) and
-       (x, y + p) at P-521, inline d = 0 at every curve) and ec_verify
-       ((Qx + p, Qy) at P-521)
+     - ``test-dispatch`` cases ``key_load`` (inline and KEY_LOAD d = 0 and d =
+       n) and ``range_edges`` (P-521 x + p refused, ECDH inline d = 0 refused,
+       every bound - 1 and bound). ``test-top`` sign (inline d = 0, n, n + 1
+       and all-ones), ecdh ((x + p, y) and (x, y + p) at P-521, inline d = 0 at
+       every curve) and ec_verify ((Qx + p, Qy) and (Qx, Qy + p) at P-521)
    * - S4
      - RSA primes stay in the multiplier's modulus cache after done, FLR and
        tamper, and blinded exponents stay in the scalar unit
      - high
      - The engine clears the modulus cache, accumulators, forwarding
        registers and scalar registers at every done and abort
-     - ``test-mmul`` (cache words after a clear), ``test-seq`` (aborts). No
-       test yet reads the accumulators or scalar registers after done
+     - ``test-mmul`` as for M6. ``test-scalar`` and ``test-addsub`` cases
+       ``residue_*`` (nothing of a job left after the clear at its end and
+       after aborts where an FLR or tamper meets it), with the
+       ``msl_scalar_chk`` assertions ``clear_leaves_no_*`` and the
+       ``msl_addsub_chk`` assertions ``wipe_leaves_no_*`` in every bench that
+       holds the units. ``test-seq`` cases ``abort_300``, ``abort_601`` and
+       ``reset_mid_job``. That the sequencer sends the clears at every done is
+       not checked by a test
    * - S5
      - A completion ring filled completely has head equal to tail both when
        full and when empty, so the queue hangs or overwrites unread entries
      - high
      - The CQ head doorbell is a ring index, and written-but-unread plus
        reserved completions never exceed size - 1
-     - ``test-qm`` full_ring and ``test-top`` rings (4-entry ring filled and
-       drained over several passes)
+     - ``test-qm`` case ``qm_full_ring`` and ``test-top`` rings (4-entry ring
+       filled and drained over several passes)
 
 Multiplier rebuild
 ------------------
@@ -227,83 +276,105 @@ the README's known issues.
        Streamed rows, a short word-0 path and a fused preparation are the
        route. Copies now follow the resolve row by row (14 cycles).
        Stream-in writes are not built
-     - ``test-mmul`` ``mmul-figure-dependent-start-1024`` (fails)
+     - ``test-mmul`` cases ``mmul-figure-dependent-start-1024`` (start of a
+       dependent product after its producer's last iteration, against 6 cycles)
+       and ``mmul-figure-pair-chain-1024`` (two interleaved chains against 128
+       cycles, which fails and is a known issue)
    * - M2
      - The 256-bit chain is 37 cycles by the plan's own stage counts
      - medium
      - Budget corrected. 36 needs the fused preparation
-     - ``test-mmul`` ``mmul-figure-latency-256-chain``
+     - ``test-mmul`` case ``mmul-figure-latency-256-chain``
    * - M3
      - A lone 256-bit product cannot reach 36 cycles with a 7-cycle loop
      - medium
      - Known miss with its structural best (about 38 fused), no RTL attempt.
        The drain reads the result RAM from the cycle the last row is
        resolved, so the move to RAM adds no cycle (41)
-     - ``test-mmul`` ``mmul-figure-latency-256-alone`` (fails)
+     - ``test-mmul`` case ``mmul-figure-latency-256-alone`` (fails)
    * - M4
      - Two bookings for one cycle overwrite each other and a product hangs
      - high
      - No booking table. A slot is a candidate from the cycle its digit or
        m0 pass starts until it is picked
-     - ``test-mmul`` batches and the 256-bit stream
+     - ``test-mmul`` batches (``mmul-<bits>-full`` and ``-short``,
+       ``mmul-stall-*``) and ``mmul-stream-256`` (120 independent 256-bit
+       products back to back). A product that never completes fails its case
    * - M5
      - A booked slot ahead of a running iteration splits it and breaks the
        resolve carries
      - medium
      - The next beat of the running iteration always goes first
-     - ``test-mmul`` all sizes
+     - ``test-mmul`` and ``test-mmul-w16`` batches at every size, whose
+       results are compared with OpenSSL
    * - M6
      - The clear leaves the modulus cache, n', slot words, window, bypass and
        pipeline flops, and nothing is cleared at done
      - high
      - Every such flop is in the one-cycle clear. Every program ends with
        ``MUL_CLEAR``
-     - ``test-mmul`` ``mmul-secrets-*`` and ``mmul-abort-*-secrets``
+     - ``test-mmul`` cases ``mmul-clear`` and ``mmul-clear-after-batch`` (cache
+       words after ``MUL_CLEAR``), and ``mmul-secrets-after-clear``,
+       ``mmul-secrets-after-done``, ``mmul-after-abort-secrets``,
+       ``mmul-after-reset-secrets`` and ``mmul-abort-*-secrets`` (every RAM
+       word, valid bit and data register after the scrub). That every job ends
+       with the clear is not checked by a test
    * - M7
      - Scrub reads take a port and give a job timing from the job before
      - medium
      - The scrub reads and writes only in cycles without a functional access
-     - ``test-seq`` sign_constant_cycles
+     - ``test-seq`` verdict ``sign_constant_cycles`` (one program end over the
+       P-256 sign cases, each started after a different job). Whether a scrub
+       was still running when a sign started is not checked
    * - M8
      - A copy and a load or stream-in write one store in the same cycle
      - medium
      - One writer per store per cycle. A copy reads a cycle before it writes
        and waits when the loader's pipe shows a load for the same store in
        the write cycle
-     - ``test-mmul`` batches with forwarding and read stalls, assertion
-       ``copy_misses_loads``
+     - ``test-mmul`` batches with forwarded operands and read stalls, and the
+       ``msl_mmul_chk`` assertion ``copy_misses_loads``
    * - M9
      - The split quotient stage B is not shown to close
      - medium
      - Built as t0 resolved in stage 1, a·c formed ahead on its own low
        multiplier, products packed to eight terms, prefix adds. The loop
        stays at 7 cycles
-     - ``make synth-mmul`` (``msl_mmul_quot_syn``), ``test-mmul``
-       ``mmul-figure-quotient-loop-*``
+     - ``make synth-mmul`` (``msl_mmul_quot_syn``, unplaced), which on this
+       tree misses by 6 ps in the stage-2 digit products and by 51 ps in the
+       a·c multiplier, a known issue. ``test-mmul`` cases
+       ``mmul-figure-quotient-loop-256`` and ``-1024`` (against 7 cycles)
    * - M10
      - The first beat writing an accumulator row meets the next beat's read
        while the valid bit is clear
      - low
      - The bypass wins over the valid mask, and the clear wins over a set
-     - ``test-mmul`` ``mmul-acc-bypass``
+     - ``test-mmul`` cases ``mmul-acc-bypass`` and ``mmul-acc-bypass-taken`` (a
+       product whose bank reads take the bypass, with its result checked). The
+       abort cases find a valid bit left set after a clear, but no case aims a
+       clear at the cycle of a set
    * - M11
      - Registered write enables fire in the abort cycle
      - low
      - Port writes and events are gated with abort. An internal row written
        then stays invalid and is scrubbed
-     - ``test-mmul`` ``mmul-abort-*``
+     - ``test-mmul`` cases ``mmul-abort-*`` (no write or event in the 60
+       cycles after an abort) and the ``msl_mmul_chk`` assertions
+       ``abort_silences_ports`` and ``abort_clears_state``
    * - M12
      - A consumer accepted in the cycle its producer goes free copies
        invalid rows
      - low
      - None needed. The consumer is counted at that edge and the producer
        goes to HOLD
-     - ``test-mmul`` batches, ``mmul-abort-hold``
+     - ``test-mmul`` batches, which meet the case at random without aiming at
+       it, and ``mmul-abort-hold`` (an abort with a product in HOLD)
    * - M13
      - Sizes that are not a multiple of four words waste lane beats
      - low
      - Stated limit (P-384 12 beats against 9, P-521 27 against 20.25)
-     - None
+     - No test. The row states a limit of lane use, with no behaviour to
+       check
    * - M14
      - A copy that follows the resolve reads a producer row before it is
        written, or a reallocated slot keeps the row count of its last
@@ -312,22 +383,23 @@ the README's known issues.
      - The copy stalls on a row at or past the producer's count until the
        producer is done. The count is cleared at allocation and changes
        only in a cycle that writes a result row
-     - ``test-mmul`` forwarded batches at every size, chains at 256, 1,024
-       and 2,048 bits
+     - ``test-mmul`` batches with forwarded operands at every size, and the
+       chains ``mmul-chain-256``, ``-1024`` and ``-2048``
    * - M15
      - With the result rows in RAM, the drain and a copy read one result
        RAM in the same cycle
      - medium
      - Rows are split by parity over two RAMs. The drain reads first and a
        copy of a row of the same parity waits a cycle
-     - ``test-mmul`` forwarded ``MUL_AB`` batches, assertion
-       ``copy_misses_drain``
+     - ``test-mmul`` batches with forwarded ``MUL_AB`` operands, and the
+       ``msl_mmul_chk`` assertion ``copy_misses_drain``
    * - M16
      - With the copy's write a cycle after its read, the consumer's done bit
        is set a cycle late and the copy picks the same consumer again
      - high
      - The pick passes over the consumer whose last row is being written
-     - ``test-mmul`` forwarded batches and chains at every size
+     - ``test-mmul`` batches with forwarded operands at every size, and the
+       chains at 256, 1,024 and 2,048 bits
    * - M17
      - Reads from the result RAMs put the drain's first row and a copy of
        finished rows a cycle later than the flop rows, and the RSA public
@@ -336,8 +408,11 @@ the README's known issues.
      - The drain takes a product as its last row is resolved, or as the last
        row of the product before leaves, and a copy reads row 0 in the cycle
        of its pick
-     - ``test-engine-rsa``, ``test-mmul``
-       ``mmul-figure-latency-256-alone`` (41)
+     - ``test-engine-rsa`` verdict ``rsa_padding_public_2048`` (the RSA public
+       program at 2,048 bits ends inside its fixed length) and the
+       ``msl_seq_chk`` assertion ``no_run_past_program_end``. ``test-mmul``
+       case ``mmul-figure-latency-256-alone`` (41 cycles against 36, a known
+       issue)
    * - M18
      - Results below 2N were unproven in one configuration. With four small
        slots of four words and no large slot (16-bit words, two lanes), the
@@ -394,9 +469,9 @@ product. The rows below are the faults found and what was done about each.
      - ``msl_mmul_chk`` asserts ``pick_reaches_lanes`` and
        ``lanes_follow_pick`` in every ``test-mmul`` and ``test-mmul-w16``
        case. ``test-mmul`` case ``mmul-start-beside-product-256`` runs a
-       256-bit chain beside an independent product at 16 issue delays and
-       fails unless the start meets another candidate at its pick (2 of 16
-       did)
+       256-bit chain beside an independent product at 16 issue delays, and
+       its verdict ``-contest`` fails unless the start meets another
+       candidate at its pick (2 of 16 did)
    * - D2
      - The streamed B words of iteration 0 are words 0 to s - 1. The guard
        word b_s of a producer result at or above 2^(64s) is not named as a
@@ -417,9 +492,9 @@ product. The rows below are the faults found and what was done about each.
      - medium
      - Both were already cleared in the RTL. The list now names them, and
        the beat records beside the lanes that hold a_1
-     - ``test-mmul`` cases ``mmul-abort-start-1024-at-0`` to ``-at-12``
-       (every data flop in the cycle after the clear, then the RAMs after
-       the scrub)
+     - ``test-mmul`` cases ``mmul-abort-start-1024-at-0`` to ``-at-12``, and
+       ``mmul-abort-start-256-at-*`` in ``test-mmul-w16`` (every data flop in
+       the cycle after the clear, then the RAMs after the scrub)
    * - D4
      - A 2,048-bit chain alone: iteration 1 of the consumer is a candidate
        only once its rows are in, so it starts at L+20 and a product takes
@@ -448,7 +523,7 @@ product. The rows below are the faults found and what was done about each.
      - low
      - The note now gives 38. The 128-cycle target is the requirement's
        and stays
-     - Document only
+     - No test. The row corrects figures of the multiplier note
 
 Function reset sets
 -------------------
@@ -481,9 +556,12 @@ first cycle after ``flr_done``.
        functions has its response, with ``flr_done`` in that cycle, and
        budgets a set at 999 cycles. The register block pulses ``flr_done``
        in the cycle of the last acknowledgement
-     - ``test-regs`` (a request in the first cycle of a 1,000-cycle set is
-       done at 2,000), ``test-top`` cases ``flr_stagger`` and ``flr_meet``
-       (1,014 worst)
+     - ``test-regs`` case ``regs_set_budget`` (a request in the first cycle of
+       a 1,000-cycle set gets its ``flr_done`` within 2,000 cycles) and the
+       ``msl_regs_fnrst_chk`` assertion ``done_at_last_ack``. ``test-dma``
+       cases ``flr`` and ``flr_set`` (no ack while a write of the set awaits
+       its response). ``test-top`` cases ``flr_stagger`` and ``flr_meet``
+       (1,014 cycles worst)
    * - F2
      - The memory bound applies to each beat, so the delays of a voided
        read's beats and of zero-strobe beats queued behind other bursts add
@@ -494,9 +572,10 @@ first cycle after ``flr_done``.
        request, waits behind other bursts included, and derives a set of at
        most about 935 cycles from it (outstanding bursts, then the set's
        unissued ones, then the dispatcher's context clear)
-     - Derived only. No test runs the memory at the bound with every burst
-       outstanding. ``test-dispatch`` case ``flr_set_worst`` measures the
-       dispatcher's 138 to 142 cycles after the memory
+     - No test at the bound, because no bench holds every burst for 300 cycles
+       with all of them outstanding. ``test-dispatch`` case ``flr_set_worst``
+       measures the dispatcher's part, an ack 138 to 142 cycles after the
+       memory releases the last voided beat or held write data
    * - F3
      - After a set, a job of another function that takes a freed AXI ID can
        receive the data of a voided read of the reset function
@@ -504,8 +583,12 @@ first cycle after ``flr_done``.
      - The DMA keeps an ID busy until the last beat of its voided reads
        returns, and a client starts no read on a busy ID. The specification
        now says so
-     - ``formal-dma`` (no word of a voided ID reaches a client),
-       ``test-dma``
+     - ``formal-dma`` assertion ``voided_id_silent`` (no word of a voided ID
+       reaches a client, bounded at 11 cycles on reduced sizes). ``test-dma``
+       case ``void`` and the ``msl_dma_chk`` assertion
+       ``read_word_of_open_request``. The harness assumes that no client starts
+       a read on a busy ID, and the dispatcher's side of that rule is not
+       asserted
    * - F4
      - FLR one cycle after a completion's AW handshake: the section on
        function reset sends its W beats with zero strobes, the table of
@@ -517,10 +600,12 @@ first cycle after ``flr_done``.
        set's first cycle and goes out with zero strobes after it, and its
        status follows the tamper rule. No completion write of the function
        is begun after the request, which the queue manager now holds
-     - ``test-qm`` case ``qm_cpl_reset_waits`` and the ``msl_qm_chk``
-       assertion ``completion_not_while_waiting`` (no completion begun while
-       the reset waits). The zero-strobe beat is the DMA's unchanged
-       behaviour and was not tested again for this change
+     - ``test-qm`` case ``qm_cpl_reset_waits`` and the ``msl_qm_chk`` assertion
+       ``completion_not_while_waiting`` (no completion begun while the reset
+       waits). ``test-dma`` case ``flr`` sends the rest of a reset function's
+       writes with zero strobes, and ``flr_cpl`` answers every completion write
+       of a reset function once. A completion whose AW handshake comes one
+       cycle before the FLR is not aimed at
    * - F5
      - PF and VF 5 in one set, ``flr_done[5]`` before ``flr_done[0]``: an
        access to VF 5's page between them was both served and refused by
@@ -529,7 +614,12 @@ first cycle after ``flr_done``.
      - The text says an access is served after ``flr_done[f]`` unless an FLR
        of f or of the PF waits or is in service, counted from the address
        handshake, as the register block does
-     - ``test-regs``, ``test-top`` case ``reset_alone``
+     - ``test-regs`` cases ``regs_sets_meet`` (a VF page refused while a PF FLR
+       waits) and ``regs_access_after_set`` (an access in the first cycle after
+       ``flr_done`` is served). ``test-top`` case ``reset_alone`` (a register
+       access and a doorbell in the first cycle after each kind of reset). An
+       access to VF 5's page between ``flr_done[5]`` and ``flr_done[0]`` is not
+       aimed at
    * - F6
      - A falling enable of g while another set is in service: the waiting
        rules name resets only, so it is not stated whether g's jobs write
@@ -555,7 +645,10 @@ first cycle after ``flr_done``.
      - low
      - The table says the FLR applies when f is the PF, as the register
        block does
-     - ``test-regs``
+     - No test puts a PF FLR and a falling enable in one cycle. ``test-regs``
+       cases ``regs_function_reset`` and ``regs_sets_meet`` check that a PF FLR
+       set is an FLR of every function, as does the ``msl_regs_fnrst_chk``
+       assertion ``pf_flr_takes_every_function``
    * - F8
      - A KEY_LOAD whose target mask meets the set: the text does not say when
        its engine aborts and its context is cleared relative to its
@@ -568,6 +661,9 @@ first cycle after ``flr_done``.
        at ``flr_done``. A KEY_LOAD of another function is not stopped and
        ends KEY_REVOKED at its commit, which can come after ``flr_done``. A
        reservation made later in the set is served as usual
-     - ``test-dispatch`` case ``rsa_load_sets`` covers the cancel. The
-       timing against ``flr_done`` and a reservation during the set are not
-       tested
+     - ``test-dispatch`` case ``rsa_load_sets`` (an RSA KEY_LOAD cancelled by a
+       set that holds its target, in the program and in the slot write) and
+       ``test-keystore`` case ``key_sets`` (a KEY_LOAD whose target meets the
+       FLR part of a set ends KEY_REVOKED, one whose target is only disabled
+       runs on). The timing against ``flr_done`` and a reservation made during
+       the set are not tested
