@@ -58,7 +58,7 @@ both builds, waivers with their reasons in `rtl/lint/verilator.vlt`, and a
 Verible format check), `elab` (one Yosys read_slang of both builds, and every
 distinct module netlist checked once for latches, combinational loops,
 undriven nets and variables, and multiply driven nets), the constant-time proof
-`formal-ct`, every test target on fixed seeds and the 30 mutant rows as one
+`formal-ct`, every test target on fixed seeds and the 31 mutant rows as one
 scheduled make run, and ends with a line `N passed, N failed`. Single targets
 are `make lint`, `make elab`, `make test`, `make mutants` and the test targets
 listed below. Verilator builds go through ccache, with the cache inside the
@@ -259,13 +259,28 @@ target. Every clocked bench ends a hang with a failing verdict from its own
 cycle watchdog.
 
 `make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the
-tree and runs the row's unit bench. The rows are deliberate test bugs, 30
-one-line faults drawn with `shuf`, half in control logic. In the last CI run
-25 of the 30 rows were killed and 5 survived (rows 7, 21, 22, 23 and 31).
-Row 23 has since been killed by the add/subtract unit's residue assertion
-(`python3 scripts/mutants.py run --ids 23`, test `test-addsub`). The other
-survivors are listed in `dv/known_failures.txt` with their reasons and count
-as known failures.
+tree and runs the row's unit bench. The rows are deliberate test bugs,
+one-line faults drawn with `shuf`, half in control logic. The table holds 31
+rows. The first draw had 30. Row 16 did not build and is back as row 33
+with its original fault on the same statement, where it still does not
+build. Row 5 went with its line in the staging rewrite and row 32 was drawn
+in its place. Row 5 was killed in every recorded run and is not back. Row
+12 keeps its fault (the test turned from == to !=) on the line that now
+does the job of its old one, and rows 3, 7, 17 and 32 follow their
+statements where edits moved them. The table's header gives this history.
+
+Rows 7 and 22 are proved equivalent to the tree by the tool and run their
+proofs instead of their benches in CI (`make mutants-equiv-proved`, settings
+in `dv/mutants/equiv/rows.tsv`). Row 22 is proved by one SAT call with the
+registers of the two copies matched by name. Row 7 is proved at the ports of
+`msl_mmul_slots` with a relation on its slot record (`m7_view.sv`), the
+readers of the mutated bit outside the slot unit are found by gate-level
+fanout (only `msl_mmul_issue`), and a second proof shows that the issue unit
+ignores the bit wherever the relation lets the copies differ. Row 23 is
+killed by `test-addsub`, and its proof also holds. Rows 21 and 31 are the
+two waived rows, each with its reason in `dv/known_failures.txt`, and row 33
+does not build, which is neither a kill nor a pass. The CI summary prints
+the counts of killed, proved, waived, surviving and unbuilt rows.
 
 ## Measured figures
 
@@ -568,27 +583,15 @@ Each line is a failing test, a missed target or a feature not built yet.
   the scalar multiplication or the exponentiation, and flips of a multiplier
   result on its way to the RAM, have not been tried. At P-384 only key
   generation is faulted, and P-521 has no faulted job.
-- Mutant survivors: rows 7, 21, 22 and 31 (`dv/known_failures.txt`). Row 32
-  replaced row 5, whose line the staging rewrite removed. `make
-  mutants-equiv` (outside CI) runs a lock-step k-induction for each row. Row
-  7 is proved equivalent at the ports of `msl_mmul_slots` (length 1, 39 s)
-  under three assumptions of the slot protocol: the issue, resolve and drain
-  units never name a free slot. `msl_mmul_chk` asserts the three in
-  simulation (`test-mmul`); they are not proved. `make mutants` still counts
-  the row as a survivor. Row 23, since killed by `test-addsub`, is
-  also proved equivalent at the ports of `msl_addsub_arith` (length 1, 237 s
-  on the tree before the residue change). Row 31 is equivalent in the
-  language and in Verilator, which drop the write past the end of the array,
-  but not in the Yosys netlist, which writes an undefined value into entry
-  0. It can therefore be neither killed in simulation nor proved. Row 21
-  cannot hold at the sequencer's ports because the tag order is visible
-  there. Row 22 failed its base case because a read past the 58th row of
-  the accumulator RAM left undriven read-mux inputs, free and different in
-  the two copies. The proof script now ties undriven nets to zero in both
-  copies, after which the base case of row 22 passes, row 7 still proves in
-  39 s and row 31 still fails. The induction step of row 22 is not decided.
-  It timed out after 20 minutes at depth 2 with yices and after 40 minutes
-  at depth 1 with bitwuzla. Rows 21 and 22 are waived by argument.
+- Two mutant rows are waived (`dv/known_failures.txt`). Row 31 is
+  equivalent in the language and in Verilator, which drop the write past the
+  end of the array, but read_slang and circt-verilog cut the index to 0 and
+  write the extra pass into entry 0, and Icarus 13 cannot compile the unit,
+  so it can be neither killed in simulation nor proved by a tool here. Row
+  21 counts tags down instead of up. The order is visible at the
+  sequencer's ports, so the proof fails there, and no proof at a level
+  where the tags are internal has been run. Row 33 does not build. Row 7's
+  proof takes about 110 CPU-seconds, more than its bench would.
 - `make ci` misses its budget of 90 CPU-minutes. The last clean-clone
   `.ci/run` took 151 CPU-minutes (9,067 CPU-seconds) and 32 minutes of wall
   time on 8 cores with nothing else running, against 252 CPU-minutes before
