@@ -250,7 +250,12 @@ def run_one(row, build, tree, make_jobs=2):
     cache_log = (work / "ccache.log").resolve()
     if environment.get("OBJCACHE"):
         environment["CCACHE_STATSLOG"] = str(cache_log)
-    command = ["make", "--no-print-directory", row["test"], "BUILD=build", f"JOBS={make_jobs}"]
+
+    # JOBS reaches the copy's make from the environment, as it reaches the tree's build in CI. On the
+    # command line it would override the Makefile's per-target JOBS. Where Verilator groups its
+    # output files, another -j splits the model differently, and every object misses the cache.
+    environment.update(JOBS=str(make_jobs), PWD=str(work.resolve()))
+    command = ["make", "--no-print-directory", row["test"], "BUILD=build"]
     process = subprocess.Popen(["stdbuf", "-oL", "-eL"] + command, cwd=work, env=environment,
                                stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, start_new_session=True)
     deadline = time.monotonic() + MUTANT_SECONDS
