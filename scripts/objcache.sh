@@ -37,10 +37,13 @@ for arg in "$@"; do
     *) flags+=("$arg") ;;
   esac
 done
-text=$(mktemp)
-if "${flags[@]}" -E -P -o "$text" 2>/dev/null; then
+# Without the checksum ccache falls back to the .gch bytes, and a mutant copy misses on every
+# object, so the build log says so
+text=$output.sum.text
+if ! { "${flags[@]}" -E -P -o "$text" &&
   { printf '%s\n' "${flags[@]}"; cat "$text"; } | sha256sum | cut -d' ' -f1 >"$output.sum.tmp" &&
-    mv "$output.sum.tmp" "$output.sum"
+  mv "$output.sum.tmp" "$output.sum"; }; then
+  echo "objcache.sh: no checksum of $output, its objects are keyed on the .gch bytes" >&2
 fi
 rm -f "$text" "$output.sum.tmp"
 exit 0
