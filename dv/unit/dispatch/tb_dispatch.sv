@@ -17,8 +17,8 @@ module tb_dispatch #(
   always #1 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Cycle watchdog: a run is far shorter than this, so reaching it means a hang
-  localparam longint WATCHDOG_CYCLES = 2_000_000;
+  // Cycle watchdog: a whole run takes about 680,000 cycles with four engines and 640,000 with one
+  localparam longint WATCHDOG_CYCLES = 1_000_000;
   always @(posedge clk) begin
     if (cycle == WATCHDOG_CYCLES) begin
       $display("TEST watchdog FAIL no finish after %0d cycles", WATCHDOG_CYCLES);
