@@ -40,7 +40,8 @@ endfunction
 // Eight jobs of four opcodes stage at once from four functions, every input
 // buffer crosses a page, and the memory returns read bursts of different IDs
 // in random order. Every read of one job's input must use one ID, and every
-// result must be exact.
+// result must be exact. +CROSS_PAGE_ROUNDS=1 gives each queue its first job
+// only, one round of the engines instead of two.
 task t_cross_page();
   int queues[4] = '{1, 12, 30, 45};
   int funcs[4] = '{0, 2, 7, 20};
@@ -53,6 +54,12 @@ task t_cross_page();
   msl_tb_rsa_key keys[$];
   int reordered = 0;
   bit [3:0] ids_seen[$];
+  int rounds = 2;
+  void'($value$plusargs("CROSS_PAGE_ROUNDS=%d", rounds));
+  if (rounds < 1 || rounds > 2) begin
+    msl_tb_report::error($sformatf("+CROSS_PAGE_ROUNDS=%0d, the test has 1 or 2", rounds));
+    rounds = 2;
+  end
   mem.reorder = 1;
   mem.rd_lat_min = 1;
   mem.rd_lat_max = 80;
@@ -70,7 +77,7 @@ task t_cross_page();
   foreach (queues[i]) host.setup_queue(queues[i], funcs[i], 3);
   mem.log.delete();
 
-  for (int k = 0; k < 2; k++) begin
+  for (int k = 0; k < rounds; k++) begin
     foreach (queues[i]) begin
       msl_tb_ct_case c = cases[i][k];
       int cross_at = crosses[(i+k)%6];
@@ -137,17 +144,32 @@ endtask
 // RSA-4096 public jobs, each followed in its queue by short jobs that end at
 // decode, beside P-256 signs from two other functions. The short jobs finish
 // long before the RSA job ahead of them and wait in the job table for their
-// completion slot, while the signs must still run and complete.
+// completion slot, while the signs must still run and complete. The full test
+// has three RSA jobs in each of two queues and four signs in each of two more,
+// and +BESIDE_RSA and +BESIDE_SIGNS give fewer.
 task t_long_beside();
   int rsa_queues[2] = '{2, 5};
   int sign_queues[2] = '{20, 33};
   int sign_funcs[2] = '{4, 9};
+  int rsa_per_queue = 3;
+  int signs_per_queue = 4;
   msl_tb_job jobs[$];
   msl_tb_job rsa_jobs[$];
   msl_tb_job sign_jobs[$];
   msl_tb_ct_case rsa_cases[$];
   msl_tb_rsa_key keys[$];
   longint first_doorbell, last_rsa = 0, last_sign = 0;
+  void'($value$plusargs("BESIDE_RSA=%d", rsa_per_queue));
+  void'($value$plusargs("BESIDE_SIGNS=%d", signs_per_queue));
+  if (rsa_per_queue < 1 || rsa_per_queue > 3 || signs_per_queue < 1 || signs_per_queue > 4) begin
+    msl_tb_report::error($sformatf(
+                         "+BESIDE_RSA=%0d +BESIDE_SIGNS=%0d, the test takes 1 to 3 and 1 to 4",
+                         rsa_per_queue,
+                         signs_per_queue
+                         ));
+    rsa_per_queue = 3;
+    signs_per_queue = 4;
+  end
   mem.reorder = 1;
   mem.rd_lat_min = 2;
   mem.rd_lat_max = 30;
@@ -161,7 +183,7 @@ task t_long_beside();
   foreach (sign_queues[i]) host.setup_queue(sign_queues[i], sign_funcs[i], 3);
 
   // queue 2: RSA, three short jobs, RSA, three short jobs, ...; queue 5: RSA only
-  for (int k = 0; k < 3; k++) begin
+  for (int k = 0; k < rsa_per_queue; k++) begin
     msl_tb_job job = case_job(rsa_queues[0], 8'h07, 8'd6, rsa_cases[k], 40);
     rsa_jobs.push_back(job);
     host.put_desc(rsa_queues[0], job);
@@ -171,13 +193,13 @@ task t_long_beside();
       host.put_desc(rsa_queues[0], short_job);
     end
   end
-  for (int k = 3; k < rsa_cases.size() && k < 6; k++) begin
+  for (int k = rsa_per_queue; k < rsa_cases.size() && k < 2 * rsa_per_queue; k++) begin
     msl_tb_job job = case_job(rsa_queues[1], 8'h07, 8'd6, rsa_cases[k]);
     rsa_jobs.push_back(job);
     host.put_desc(rsa_queues[1], job);
   end
   foreach (sign_queues[i]) begin
-    for (int k = 0; k < 4; k++) begin
+    for (int k = 0; k < signs_per_queue; k++) begin
       msl_tb_job job = sign_job(sign_queues[i], random_key(), rng.wide256());
       sign_jobs.push_back(job);
       host.put_desc(sign_queues[i], job);

@@ -1,8 +1,8 @@
 TOP_TB_DIR := $(BUILD)/top
 TOP_TB_SEED ?= 1
 # Longest first, so the parallel runs end together.
-TOP_TB_TESTS ?= ecdh x25519 long_beside rsa_fault ec_verify rsa_pq \
-                cross_page sign rsa_sign key_access random keyslot rsa_public flr_all_vfs \
+TOP_TB_TESTS ?= rsa_fault ec_verify x25519 rsa_pq rsa_sign sign long_beside \
+                keyslot cross_page rsa_public random flr_all_vfs ecdh \
                 keygen reset_alone flr_meet undefined_pairs flr_stagger decode rings \
                 backpressure flr reset cpl_error regs disable_rebind first_access desc_error
 
@@ -12,7 +12,12 @@ TOP_TB_TESTS ?= ecdh x25519 long_beside rsa_fault ec_verify rsa_pq \
 # the engine ports in CI and at the ports in test-top-long, which also runs
 # ctime over every edge key and 64 random keys. P-521 sign, at 600,000 cycles a
 # job, runs in test-top-long only.
-TOP_TB_PLUSARGS ?= +CT_KEYS=2 +CT_SLOW_KEYS=0
+#
+# Three tests run shorter in CI and whole in test-top-long. random stops
+# adding signs at 8 instead of 16, cross_page stages one job from each of its
+# four queues instead of two, and long_beside puts two RSA-4096 jobs in each
+# RSA queue instead of three and three signs in each sign queue instead of four.
+TOP_TB_PLUSARGS ?= +CT_KEYS=2 +CT_SLOW_KEYS=0 +SIGNS=8 +CROSS_PAGE_ROUNDS=1 +BESIDE_RSA=2 +BESIDE_SIGNS=3
 
 TESTS += test-top
 
@@ -45,8 +50,11 @@ top-one-bench: | top-bench
 
 # The constant-time tests and fault_ec run one job at a time, so they run on
 # the one-engine build, where they take the same cycles and figures as on four
-# engines at less than half the CPU time.
-TOP_ONE_TESTS ?= ct_rsa_sign ctime fault_ec
+# engines at less than half the CPU time. key_access runs there too. Its two
+# long jobs, an RSA-2048 sign and a P-256 keygen, then run one after the other
+# in 251,000 cycles, which took 57 CPU-seconds against 90 for 207,000 cycles
+# on four engines.
+TOP_ONE_TESTS ?= ct_rsa_sign ctime key_access fault_ec
 
 TESTS += test-top-one-engine
 
@@ -73,15 +81,16 @@ test-top-scaling: top-bench top-one-bench
 # Long runs outside CI: function reset and tamper at every stage of a job,
 # sign throughput on four engines against a one-engine build, CRT signs with
 # moduli one bit short at 3,072 and 4,096 bits, sign at P-384 and P-521,
-# verify, ECDH and keygen at every curve, every X25519 case, and the
-# constant-time sweeps of every secret operation over 64 random keys and all
-# edge values. Each P-521 sweep simulates about 40 million cycles, close to
-# four CPU-hours at the testbench's speed of about 3,000 cycles per second,
+# verify, ECDH and keygen at every curve, every X25519 case, the whole random,
+# cross_page and long_beside tests, and the constant-time sweeps of every
+# secret operation over 64 random keys and all edge values. Each P-521 sweep
+# simulates about 40 million cycles, close to four CPU-hours at the
+# testbench's speed of about 3,000 cycles per second,
 # hence the time limit.
 TOP_LONG_TESTS ?= ct_ecdh_p521 ct_sign_p521 ct_keygen_p521 flr_stages tamper_stages scaling \
                   ct_ecdh_p384 ct_sign_p384 ct_keygen_p384 ct_rsa_sign ctime rsa_short sign_curves curves \
                   ct_x25519 ct_ecdh ct_keygen ct_rsa_public_4096 ct_rsa_public_3072 ct_rsa_public \
-                  fault_x25519 fault_rsa x25519_all
+                  fault_x25519 fault_rsa x25519_all long_beside random cross_page
 TOP_LONG_PLUSARGS ?= +CT_KEYS=64 +CT_EDGES
 TOP_LONG_TIMEOUT ?= 21600
 
