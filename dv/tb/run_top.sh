@@ -7,8 +7,8 @@ tests=("$@")
 verilator=${VERILATOR:-verilator}
 jobs=${JOBS:-$(nproc)}
 # Wall-clock guard against a hung process only; every test has its own cycle
-# watchdog. ecdh, the longest, takes about 250 CPU-seconds alone, so the guard
-# allows for a loaded machine.
+# watchdog. The longest CI runs, ec_verify and rsa_fault, take about 110
+# CPU-seconds each, so the guard allows for a loaded machine.
 limit=${TOP_TB_TIMEOUT:-1800}
 params=()
 if [ -n "${TOP_TB_ENGINES:-}" ]; then
