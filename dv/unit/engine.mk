@@ -17,7 +17,8 @@ ENGINE_RTL := $(ENGINE_BUILD)/common.f -f rtl/lib/lib_chk.f -f rtl/engine/mmul.f
 
 TESTS += test-ucode-model test-ucode-model-nist test-ucode-model-rsa test-seq
 
-.PHONY: test-ucode-model test-ucode-model-nist test-ucode-model-rsa test-ucode-model-rsa-full test-seq test-seq-refmul ucode
+.PHONY: test-ucode-model test-ucode-model-nist test-ucode-model-p521 test-ucode-model-rsa test-ucode-model-rsa-full \
+        test-seq test-seq-refmul ucode
 
 # Programs of the shipped ROM, in ROM order
 UCODE_SOURCES := rtl/ucode/p256_sign.py
@@ -65,12 +66,17 @@ test-ucode-model:
 	@BUILD=$(BUILD) scripts/run_test.sh $@ \
 	  python3 dv/unit/engine/ucode_model.py --only p256 --cases 8 --seed $(ENGINE_SEED)
 
-# Verify, key generation and ECDH on P-384 and P-521, one random key each beside the edges,
-# in one process so that the programs are assembled once
+# Sign, verify, key generation and ECDH on P-384, one random key each beside the edges.
+# P-521 takes the same programs at nine words and runs outside make test.
 test-ucode-model-nist:
 	@mkdir -p $(ENGINE_BUILD)
 	@BUILD=$(BUILD) scripts/run_test.sh $@ \
-	  python3 dv/unit/engine/ucode_model.py --only nist --key-cases 1 --seed $(ENGINE_SEED)
+	  python3 dv/unit/engine/ucode_model.py --only p384 --key-cases 1 --seed $(ENGINE_SEED)
+
+test-ucode-model-p521:
+	@mkdir -p $(ENGINE_BUILD)
+	@BUILD=$(BUILD) scripts/run_test.sh $@ \
+	  python3 dv/unit/engine/ucode_model.py --only p521 --key-cases 1 --seed $(ENGINE_SEED)
 
 test-seq:
 	@mkdir -p $(ENGINE_BUILD)

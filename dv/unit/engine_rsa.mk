@@ -22,17 +22,18 @@ define engine_rsa_run
 endef
 
 # One key per size, the edge values and refused keys at 2,048 bits, and at 3,072 bits a
-# second public job and the refused keys. RSA-4096 key loads and public jobs. The blinding
-# edges share their sign jobs with the message edges, and the short modulus signs from a
-# loaded key only. Signatures checked again by Python cryptography.
+# second public job and the refused keys. The blinding edges share their sign jobs with the
+# message edges, and the short modulus signs from a loaded key only. Signatures checked again
+# by Python cryptography. RSA-4096 runs in test-engine-rsa-4096.
 test-engine-rsa: engine-bench
-	$(call engine_rsa_run,--keys 1 --edge-sizes 2048 --merged-edges,sim,3)
+	$(call engine_rsa_run,--keys 1 --edge-sizes 2048 --merged-edges --light-sizes "",sim,3)
 
 # Every edge value in a job of its own at 2,048 and 3,072 bits, outside make test
 test-engine-rsa-edges: engine-bench
 	$(call engine_rsa_run,--keys 1 --edge-sizes $(ENGINE_RSA_EDGE_SIZES),edges,10)
 
-# One RSA-4096 CRT sign (about 1.6 million cycles), outside make test
+# One RSA-4096 CRT sign (about 1.6 million cycles), the key loads with the refused keys and
+# three public jobs, outside make test
 test-engine-rsa-4096: engine-bench
 	@mkdir -p $(ENGINE_RSA_DIR)
 	@BUILD=$(BUILD) scripts/run_test.sh $@ bash -c 'set -o pipefail && $(ENGINE_TB_CHECK) && \

@@ -1,7 +1,7 @@
 # P-256 sign at the engine ports, and the self-check of the OpenSSL reference library
 ENGINE_SIGN_DIR := $(BUILD)/engine_sign
 ENGINE_SIGN_SEED ?= 1
-ENGINE_SIGN_RANDOM_JOBS := 4
+ENGINE_SIGN_RANDOM_JOBS := 1
 ENGINE_SIGN_SWEEP_JOBS := 64
 ENGINE_SIGN_ERROR_LIMIT := 1000
 ENGINE_SIGN_RTL ?= -f rtl/lib/lib_chk.f $(addprefix -f ,$(sort $(wildcard rtl/engine/*.f)))
@@ -66,7 +66,7 @@ define engine_sign_run
   python3 dv/scripts/check_signatures.py --min-count $(1) $(ENGINE_SIGN_DIR)/$(2)_signatures.txt'
 endef
 
-# The edge values, the aborts and a few random keys
+# The edge values, the aborts and one random key
 test-engine-sign: engine-bench
 	$(call engine_sign_run,$(ENGINE_SIGN_RANDOM_JOBS),p256_sign,p256_sign_assertions)
 

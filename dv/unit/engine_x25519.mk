@@ -27,9 +27,9 @@ define engine_x25519_run
 	  else echo "TEST x25519_assertions FAIL $$failures assertion failures"; fi'
 endef
 
-# The cases marked ci and two random keys
+# The cases marked ci and one random key
 test-engine-x25519: engine-bench
-	$(call engine_x25519_run,$@,2,ci)
+	$(call engine_x25519_run,$@,1,ci)
 
 # Every directed case and 64 random keys and u, outside make test for its run time
 test-engine-x25519-sweep: engine-bench

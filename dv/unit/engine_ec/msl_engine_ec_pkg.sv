@@ -595,24 +595,47 @@ package msl_engine_ec_pkg;
       return "";
     endfunction
 
+    // A random job of the program already queued serves as the clean job
+    function msl_engine_ec_job random_job(input opcode_e op);
+      string group = {prefix, "_", op_name(op), "_random"};
+      foreach (jobs[j]) begin
+        if (jobs[j].op == op && jobs[j].size == size && jobs[j].group == group) return jobs[j];
+      end
+      return null;
+    endfunction
+
+    static function string op_name(input opcode_e op);
+      case (op)
+        OP_ECDSA_SIGN: return "sign";
+        OP_ECDH: return "ecdh";
+        default: return "keygen";
+      endcase
+    endfunction
+
     function string fault_jobs();
       string reason = "";
       longint unsigned entropy[11];
-      value_t px, py;
+      msl_engine_ec_job clean;
       foreach (entropy[w]) entropy[w] = {$urandom(), $urandom()};
       if (size == SZ_P256) begin
         reason = add_sign("sign_clean", {prefix, "_sign_random"}, random_scalar(), random_scalar(),
                           entropy);
         if (reason == "") reason = add_fault(jobs[$]);
-        if (reason == "")
+        clean = random_job(OP_ECDH);
+        if (reason == "" && clean == null) begin
           reason = add_ecdh("ecdh_clean", {prefix, "_ecdh_random"}, random_scalar(), {$urandom(), $urandom()},
                             random_scalar(), 1);
-        if (reason == "") reason = add_fault(jobs[$]);
+          clean = jobs[$];
+        end
+        if (reason == "") reason = add_fault(clean);
       end
-      if (reason == "")
+      clean = random_job(OP_EC_KEYGEN);
+      if (reason == "" && clean == null) begin
         reason = add_keygen("keygen_clean", {prefix, "_keygen_random"}, random_scalar(),
                             {$urandom(), $urandom()});
-      if (reason == "") reason = add_fault(jobs[$]);
+        clean = jobs[$];
+      end
+      if (reason == "") reason = add_fault(clean);
       return reason;
     endfunction
 
