@@ -41,7 +41,8 @@ test-mmul-w16:
 # Four small slots of four words and no large slot, at 16-bit words and two lanes. The slots fill
 # the operand, result and accumulator stores exactly, so the last slot's rows end at the top of
 # each store.
-MMUL_BOUND_PARAMS := -GWORD_BITS=16 -GLANES=2 -GSMALL_SLOTS=4 -GSMALL_WORDS=4 -GLARGE_SLOTS=0 -GMAX_WORDS=4
+MMUL_BOUND_PARAMS := -GWORD_BITS=16 -GLANES=2 -GSMALL_SLOTS=4 -GSMALL_WORDS=4 -GLARGE_SLOTS=0 -GMAX_WORDS=4 \
+                     -DMMUL_BOUND
 
 TESTS += test-mmul-bound
 

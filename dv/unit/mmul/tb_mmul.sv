@@ -1191,16 +1191,19 @@ module tb_mmul;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
-    // +bound runs the output bound cases alone
-    if ($test$plusargs("bound")) begin
-      rd_stall_pct  = 5;
-      wr_stall_pct  = 20;
-      fwd_stall_pct = 25;
-      bound_small_products();
-      bound_full_size();
-      $display("run length %0d cycles", cycle);
-      $finish;
-    end
+    // A build with MMUL_BOUND runs the output bound cases alone. Each build compiles only its
+    // own sequence, because Verilator inlines every task call and the unused sequence would
+    // add its C++ to the build for nothing.
+`ifdef MMUL_BOUND
+    if (!$test$plusargs("bound")) $fatal(1, "this build runs the bound cases only, with +bound");
+    rd_stall_pct  = 5;
+    wr_stall_pct  = 20;
+    fwd_stall_pct = 25;
+    bound_small_products();
+    bound_full_size();
+    $display("run length %0d cycles", cycle);
+`else
+    if ($test$plusargs("bound")) $fatal(1, "+bound needs the build with MMUL_BOUND");
 
     if (WORD_BITS == 64) sizes = '{256, 384, 521, 1024, 2048, 3072, 4096};
     else sizes = '{256, 384, 521, 1024};
@@ -1274,6 +1277,7 @@ module tb_mmul;
     end
     bound_full_size();
     $display("run length %0d cycles", cycle);
+`endif
     $finish;
   end
 
