@@ -1175,7 +1175,31 @@ module tb_mmul;
   // ===========================================================================
   // SEQUENCE
   // ===========================================================================
+  // Each task call is inlined, so repeated steps run from tables through one call
+  typedef struct {
+    logic [2:0]  state;
+    string       name;
+    int          bits;
+    int          dep_pct;
+    int unsigned wr_stall_pct;
+  } abort_step_t;
+
+  typedef struct {
+    int  bits;
+    int  count;
+    real limit;
+    int  stated_distance;
+  } pair_chain_step_t;
+
   int sizes[$];
+  int stall_sizes[$];
+  int stall_counts[$];
+  abort_step_t abort_steps[$];
+  pair_chain_step_t pair_chain_steps[$];
+  int chain_sizes[$];
+  int chain_counts[$];
+  string restart_names[$];
+  int restart_sizes[$];
 
   initial begin
     rst_n = 1'b0;
@@ -1215,12 +1239,15 @@ module tb_mmul;
       int bits;
       int words;
       int count;
+      string kind;
       bits  = sizes[index];
       words = (bits + WORD_BITS - 1) / WORD_BITS;
       count = (words <= 9) ? 80 : ((words <= 16) ? 30 : ((words <= 32) ? 10 : 5));
       if (WORD_BITS == 16) count = (words <= 24) ? 24 : 8;
-      run_batch($sformatf("mmul-%0d-full", bits), bits, 1'b0, count, 30, 1'b0);
-      run_batch($sformatf("mmul-%0d-short", bits), bits, 1'b1, count, 30, 1'b0);
+      for (int short_modulus = 0; short_modulus < 2; short_modulus++) begin
+        kind = (short_modulus != 0) ? "short" : "full";
+        run_batch($sformatf("mmul-%0d-%s", bits, kind), bits, short_modulus != 0, count, 30, 1'b0);
+      end
     end
 
     check_modulus_port("mmul-modc-read");
@@ -1230,29 +1257,39 @@ module tb_mmul;
     rd_stall_pct  = 25;
     wr_stall_pct  = 50;
     fwd_stall_pct = 50;
-    run_batch("mmul-stall-384", 384, 1'b0, 40, 40, 1'b0);
-    if (WORD_BITS == 64) run_batch("mmul-stall-2048", 2048, 1'b0, 8, 40, 1'b0);
-    else run_batch("mmul-stall-1024", 1024, 1'b0, 8, 40, 1'b0);
+    stall_sizes  = '{384, (WORD_BITS == 64) ? 2048 : 1024};
+    stall_counts = '{40, 8};
+    foreach (stall_sizes[index]) begin
+      run_batch($sformatf("mmul-stall-%0d", stall_sizes[index]), stall_sizes[index], 1'b0,
+                stall_counts[index], 40, 1'b0);
+    end
     rd_stall_pct  = 5;
     wr_stall_pct  = 20;
     fwd_stall_pct = 25;
 
-    restart_after(1'b0, "mmul-after-abort", 521);
-    restart_after(1'b1, "mmul-after-reset", 256);
+    restart_names = '{"mmul-after-abort", "mmul-after-reset"};
+    restart_sizes = '{521, 256};
+    foreach (restart_names[index]) begin
+      restart_after(index != 0, restart_names[index], restart_sizes[index]);
+    end
     run_clear("mmul-clear");
     check_secrets("mmul-secrets-after-clear");
 
     check_bypass("mmul-acc-bypass", (WORD_BITS == 64) ? 512 : 256);
 
-    wr_stall_pct = 60;
-    abort_in_state(STATE_LOAD, "mmul-abort-load", 384, 40);
-    abort_in_state(STATE_RUN, "mmul-abort-run", 384, 40);
-    abort_in_state(STATE_FINISH, "mmul-abort-finish", 384, 40);
-    wr_stall_pct = 90;
-    abort_in_state(STATE_DONE, "mmul-abort-done", 384, 40);
-    abort_in_state(ALL_BUSY, "mmul-abort-all-busy", 256, 0);
-    wr_stall_pct = 0;
-    abort_in_state(STATE_HOLD, "mmul-abort-hold", 256, 90);
+    abort_steps = '{
+        '{STATE_LOAD, "mmul-abort-load", 384, 40, 60},
+        '{STATE_RUN, "mmul-abort-run", 384, 40, 60},
+        '{STATE_FINISH, "mmul-abort-finish", 384, 40, 60},
+        '{STATE_DONE, "mmul-abort-done", 384, 40, 90},
+        '{ALL_BUSY, "mmul-abort-all-busy", 256, 0, 90},
+        '{STATE_HOLD, "mmul-abort-hold", 256, 90, 0}
+    };
+    foreach (abort_steps[index]) begin
+      wr_stall_pct = abort_steps[index].wr_stall_pct;
+      abort_in_state(abort_steps[index].state, abort_steps[index].name, abort_steps[index].bits,
+                     abort_steps[index].dep_pct);
+    end
     for (int offset = 0; offset <= 12; offset++) begin
       abort_in_stream((WORD_BITS == 64) ? 1024 : 256, offset);
     end
@@ -1262,18 +1299,28 @@ module tb_mmul;
     check_secrets("mmul-secrets-after-done");
 
     if (WORD_BITS == 64) begin
-      measure_stream(256, 120, "mmul-figure-interval-256", 4.0, 1'b0);
-      measure_stream(1024, 60, "mmul-figure-interval-1024", 64.0, 1'b1);
-      measure_chain(256, 12);
-      measure_chain(1024, 6);
+      for (int wide = 0; wide < 2; wide++) begin
+        measure_stream((wide != 0) ? 1024 : 256, (wide != 0) ? 60 : 120,
+                       $sformatf("mmul-figure-interval-%0d", (wide != 0) ? 1024 : 256),
+                       (wide != 0) ? 64.0 : 4.0, wide != 0);
+      end
+      chain_sizes  = '{256, 1024};
+      chain_counts = '{12, 6};
+    end else begin
+      chain_sizes  = '{256, 1024};
+      chain_counts = '{12, 4};
+    end
+    foreach (chain_sizes[index]) begin
+      measure_chain(chain_sizes[index], chain_counts[index], WORD_BITS == 64);
+    end
+    if (WORD_BITS == 64) begin
       chain_beside_product(256);
       measure_lone_chain(2048, 5, 260.0);
-      measure_pair_chain(1024, 12, 128.0);
-      measure_pair_chain(384, 12, 44.0, 16);
-      measure_pair_chain(256, 12, 30.0, 15);
-    end else begin
-      measure_chain(256, 12, 1'b0);
-      measure_chain(1024, 4, 1'b0);
+      pair_chain_steps = '{'{1024, 12, 128.0, 0}, '{384, 12, 44.0, 16}, '{256, 12, 30.0, 15}};
+      foreach (pair_chain_steps[index]) begin
+        measure_pair_chain(pair_chain_steps[index].bits, pair_chain_steps[index].count,
+                           pair_chain_steps[index].limit, pair_chain_steps[index].stated_distance);
+      end
     end
     bound_full_size();
     $display("run length %0d cycles", cycle);
