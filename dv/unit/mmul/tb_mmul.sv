@@ -1177,6 +1177,18 @@ module tb_mmul;
   // ===========================================================================
   // Each task call is inlined, so repeated steps run from tables through one call
   typedef struct {
+    string       name;
+    int          bits;
+    bit          short_modulus;
+    int          count;
+    int          dep_pct;
+    bit          two_moduli;
+    int unsigned rd_stall_pct;
+    int unsigned wr_stall_pct;
+    int unsigned fwd_stall_pct;
+  } batch_step_t;
+
+  typedef struct {
     logic [2:0]  state;
     string       name;
     int          bits;
@@ -1192,8 +1204,7 @@ module tb_mmul;
   } pair_chain_step_t;
 
   int sizes[$];
-  int stall_sizes[$];
-  int stall_counts[$];
+  batch_step_t batch_steps[$];
   abort_step_t abort_steps[$];
   pair_chain_step_t pair_chain_steps[$];
   int chain_sizes[$];
@@ -1232,36 +1243,33 @@ module tb_mmul;
     if (WORD_BITS == 64) sizes = '{256, 384, 521, 1024, 2048, 3072, 4096};
     else sizes = '{256, 384, 521, 1024};
 
-    rd_stall_pct  = 5;
-    wr_stall_pct  = 20;
-    fwd_stall_pct = 25;
+    // Every size with full and short moduli, two moduli, then heavy stalls
     foreach (sizes[index]) begin
       int bits;
       int words;
       int count;
-      string kind;
       bits  = sizes[index];
       words = (bits + WORD_BITS - 1) / WORD_BITS;
       count = (words <= 9) ? 80 : ((words <= 16) ? 30 : ((words <= 32) ? 10 : 5));
       if (WORD_BITS == 16) count = (words <= 24) ? 24 : 8;
-      for (int short_modulus = 0; short_modulus < 2; short_modulus++) begin
-        kind = (short_modulus != 0) ? "short" : "full";
-        run_batch($sformatf("mmul-%0d-%s", bits, kind), bits, short_modulus != 0, count, 30, 1'b0);
-      end
+      batch_steps.push_back('{$sformatf("mmul-%0d-full", bits), bits, 0, count, 30, 0, 5, 20, 25});
+      batch_steps.push_back('{$sformatf("mmul-%0d-short", bits), bits, 1, count, 30, 0, 5, 20, 25});
     end
+    batch_steps.push_back('{"mmul-two-moduli", (WORD_BITS == 64) ? 1024 : 256, 0, 30, 30, 1,
+                            5, 20, 25});
+    batch_steps.push_back('{"mmul-stall-384", 384, 0, 40, 40, 0, 25, 50, 50});
+    if (WORD_BITS == 64) batch_steps.push_back('{"mmul-stall-2048", 2048, 0, 8, 40, 0, 25, 50, 50});
+    else batch_steps.push_back('{"mmul-stall-1024", 1024, 0, 8, 40, 0, 25, 50, 50});
 
-    check_modulus_port("mmul-modc-read");
-    run_batch("mmul-two-moduli", (WORD_BITS == 64) ? 1024 : 256, 1'b0, 30, 30, 1'b1);
-    check_modulus_port("mmul-modc-two-entries");
-
-    rd_stall_pct  = 25;
-    wr_stall_pct  = 50;
-    fwd_stall_pct = 50;
-    stall_sizes  = '{384, (WORD_BITS == 64) ? 2048 : 1024};
-    stall_counts = '{40, 8};
-    foreach (stall_sizes[index]) begin
-      run_batch($sformatf("mmul-stall-%0d", stall_sizes[index]), stall_sizes[index], 1'b0,
-                stall_counts[index], 40, 1'b0);
+    foreach (batch_steps[index]) begin
+      rd_stall_pct  = batch_steps[index].rd_stall_pct;
+      wr_stall_pct  = batch_steps[index].wr_stall_pct;
+      fwd_stall_pct = batch_steps[index].fwd_stall_pct;
+      if (batch_steps[index].two_moduli) check_modulus_port("mmul-modc-read");
+      run_batch(batch_steps[index].name, batch_steps[index].bits,
+                batch_steps[index].short_modulus, batch_steps[index].count,
+                batch_steps[index].dep_pct, batch_steps[index].two_moduli);
+      if (batch_steps[index].two_moduli) check_modulus_port("mmul-modc-two-entries");
     end
     rd_stall_pct  = 5;
     wr_stall_pct  = 20;
