@@ -58,7 +58,14 @@ module msl_dispatch_chk
     input logic    [NUM_CONTEXTS-1:0] ctx_free,
     input djob_t                      ctx_job        [NUM_CONTEXTS],
     input func_t                      rd_req_func,
-    input func_t                      wr_req_func
+    input func_t                      wr_req_func,
+    input logic                       decode_busy,
+    input job_t                       decode_tag,
+    input logic    [    NUM_JOBS-1:0] queue_used,
+    input djob_t                      queue_job      [    NUM_JOBS],
+    input logic                       stage_busy,
+    input job_t                       stage_tag,
+    input logic                       out_valid
 );
 
   // FUNCTIONS OF THE SET
@@ -85,6 +92,36 @@ module msl_dispatch_chk
       end
     end
   end
+
+  // CONTEXTS THAT HOLD A JOB
+  // A context holds a job only once it has been free since reset. During the
+  // scrub after reset its job field is zero, which names the PF but no job.
+  logic [NUM_CONTEXTS-1:0] ctx_assignable;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ctx_assignable <= '0;
+    else ctx_assignable <= ctx_assignable | ctx_free;
+  end
+
+  // Every live job is held by decode, the queue, the stager, a context or the
+  // end register, so none is lost on its way to its end
+  logic [NUM_JOBS-1:0] held;
+
+  always_comb begin
+    held = '0;
+    if (decode_busy) held[decode_tag] = 1'b1;
+    for (int i = 0; i < NUM_JOBS; i++) begin
+      if (queue_used[i]) held[queue_job[i].tag] = 1'b1;
+    end
+    if (stage_busy) held[stage_tag] = 1'b1;
+    for (int i = 0; i < NUM_CONTEXTS; i++) begin
+      if (!ctx_free[i] && ctx_assignable[i]) held[ctx_job[i].tag] = 1'b1;
+    end
+    if (out_valid) held[end_tag] = 1'b1;
+  end
+
+  live_job_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (live & ~held) == '0);
 
   end_of_live_job :
   assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> live[end_tag]);
@@ -168,16 +205,6 @@ module msl_dispatch_chk
 
   set_stable :
   assert property (@(posedge clk) disable iff (!rst_n) fn_valid && fn_valid_q |-> (in_set == in_set_q));
-
-  // CONTEXTS THAT HOLD A JOB
-  // A context holds a job only once it has been free since reset. During the
-  // scrub after reset its job field is zero, which names the PF but no job.
-  logic [NUM_CONTEXTS-1:0] ctx_assignable;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) ctx_assignable <= '0;
-    else ctx_assignable <= ctx_assignable | ctx_free;
-  end
 
   // NOTHING OF THE SET AT THE ACK
   // Every context that held a job of the set has been zeroized and freed,
@@ -278,5 +305,12 @@ bind msl_dispatch msl_dispatch_chk #(
     .ctx_free       (ctx_free),
     .ctx_job        (ctx_job),
     .rd_req_func    (stage_rd.req_func),
-    .wr_req_func    (unload_wr.req_func)
+    .wr_req_func    (unload_wr.req_func),
+    .decode_busy    (u_decode.state != u_decode.D_IDLE),
+    .decode_tag     (u_decode.tag),
+    .queue_used     (u_queue.entry_used),
+    .queue_job      (u_queue.entry_job),
+    .stage_busy     (u_stage.state != u_stage.S_IDLE),
+    .stage_tag      (u_stage.job.tag),
+    .out_valid      (out_valid)
 );

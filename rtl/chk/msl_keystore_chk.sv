@@ -2,31 +2,48 @@
 module msl_keystore_chk
   import msl_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic  [NUM_SLOTS-1:0]       slot_valid,
-    input logic  [NUM_SLOTS-1:0]       slot_loading,
-    input logic  [NUM_SLOTS-1:0]       zero_mark,
-    input logic                        rsv_valid,
-    input logic                        rsv_ready,
-    input logic                        cp_valid,
-    input logic                        cp_ready,
-    input logic                        row_valid,
-    input logic  [          7:0][63:0] row_data,
-    input logic                        ld_done,
-    input logic                        fn_valid,
-    input logic  [NUM_FUNCS-1:0]       fn_funcs,
-    input logic  [NUM_FUNCS-1:0]       fn_flr,
-    input logic                        fn_all,
-    input logic                        fn_ack,
-    input logic  [NUM_FUNCS-1:0]       slot_owner  [NUM_SLOTS],
-    input logic                        rsv_ok,
-    input slot_t                       rsv_slot,
-    input logic                        sweep_write,
-    input slot_t                       sweep_slot,
-    input logic  [          3:0]       sweep_row,
-    input logic                        load_write,
-    input slot_t                       load_slot
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic      [NUM_SLOTS-1:0]       slot_valid,
+    input logic      [NUM_SLOTS-1:0]       slot_loading,
+    input logic      [NUM_SLOTS-1:0]       zero_mark,
+    input logic                            rsv_valid,
+    input logic                            rsv_ready,
+    input logic                            cp_valid,
+    input logic                            cp_ready,
+    input logic                            row_valid,
+    input logic      [          7:0][63:0] row_data,
+    input logic                            ld_done,
+    input logic                            fn_valid,
+    input logic      [NUM_FUNCS-1:0]       fn_funcs,
+    input logic      [NUM_FUNCS-1:0]       fn_flr,
+    input logic                            fn_all,
+    input logic                            fn_ack,
+    input logic      [NUM_FUNCS-1:0]       slot_owner  [NUM_SLOTS],
+    input logic                            rsv_ok,
+    input slot_t                           rsv_slot,
+    input logic                            sweep_write,
+    input slot_t                           sweep_slot,
+    input logic      [          3:0]       sweep_row,
+    input logic                            load_write,
+    input slot_t                           load_slot,
+    input logic      [NUM_SLOTS-1:0]       zero_now,
+    input key_type_t                       slot_type   [NUM_SLOTS],
+    input logic      [         15:0]       slot_gen    [NUM_SLOTS],
+    input slot_t                           cp_slot,
+    input func_t                           cp_func,
+    input key_type_t                       cp_type,
+    input logic      [         15:0]       cp_gen,
+    input logic                            cp_revoked,
+    input logic                            copy_reading,
+    input logic      [          5:0]       row_index,
+    input logic                            row_last,
+    input logic                            ld_valid,
+    input logic                            ld_ready,
+    input slot_t                           ld_slot,
+    input logic      [          8:0]       ld_word,
+    input logic      [         63:0]       ld_data,
+    input logic                            ld_cancel
 );
 
   localparam int unsigned ZEROIZE_BOUND = 512;
@@ -123,6 +140,100 @@ module msl_keystore_chk
         fn_ack && follow[s] |-> !slot_valid[s] && !slot_loading[s] && !zero_mark[s] && (&rows_zero[s]));
   end
 
+  // ZEROIZATION BOUND OF A REQUEST
+  // The sweep visits every slot in turn, so the latest request to a slot is
+  // served within one pass. A request that meets the sweep of its own slot
+  // restarts that sweep, hence the age counts from the latest one.
+  localparam int unsigned REQUEST_BOUND = NUM_SLOTS * (GROUP_ROWS + 1);
+
+  logic [9:0] request_age[NUM_SLOTS];
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_request
+    always_ff @(posedge clk) begin
+      if (!rst_n || !zero_mark[s] || zero_now[s]) request_age[s] <= '0;
+      else if (request_age[s] != '1) request_age[s] <= request_age[s] + 10'd1;
+    end
+
+    zeroize_within_request_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) request_age[s] < 10'(REQUEST_BOUND));
+  end
+
+  // COPIES
+  // A copy is granted only to a function of the owner mask with the current
+  // generation. One whose slot changes while rows are still read must end revoked.
+  logic             copy_granted;
+  logic             copy_open;
+  slot_t            copy_slot;
+  func_t            copy_func;
+  key_type_t        copy_type;
+  logic      [15:0] copy_gen;
+  logic             copy_spoiled;
+  logic             slot_matches;
+
+  assign copy_granted = cp_ready && !cp_revoked;
+  assign slot_matches = slot_valid[copy_slot] && slot_owner[copy_slot][copy_func] &&
+      (slot_type[copy_slot] == copy_type) && (slot_gen[copy_slot] == copy_gen);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_open    <= 1'b0;
+      copy_spoiled <= 1'b0;
+      copy_slot    <= '0;
+      copy_func    <= '0;
+      copy_type    <= KEY_NONE;
+      copy_gen     <= '0;
+    end else if (copy_granted) begin
+      copy_open    <= 1'b1;
+      copy_slot    <= cp_slot;
+      copy_func    <= cp_func;
+      copy_type    <= cp_type;
+      copy_gen     <= cp_gen;
+      copy_spoiled <= 1'b0;
+    end else begin
+      if (row_valid && row_last) copy_open <= 1'b0;
+      if (copy_reading && !slot_matches) copy_spoiled <= 1'b1;
+    end
+  end
+
+  copy_grant_checked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copy_granted |-> slot_valid[cp_slot] && slot_owner[cp_slot][cp_func] &&
+      (slot_type[cp_slot] == cp_type) && (slot_gen[cp_slot] == cp_gen));
+
+  row_of_granted_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) row_valid |-> copy_open && !copy_granted);
+
+  spoiled_copy_revoked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_valid && row_last && copy_spoiled |-> cp_revoked);
+
+  // ROW CONTENTS
+  // Expected slot contents from the load port: zeros from the reservation on,
+  // then the words loaded. A row of a clean copy must match them.
+  localparam int unsigned SLOT_ROWS = SLOT_WORDS / 8;
+
+  logic [7:0][63:0] expected[NUM_SLOTS][SLOT_ROWS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        for (int r = 0; r < SLOT_ROWS; r++) expected[s][r] <= '0;
+      end
+    end else begin
+      if (ld_valid && ld_ready && !ld_cancel && (ld_word < 9'(SLOT_WORDS))) begin
+        expected[ld_slot][ld_word[8:3]][ld_word[2:0]] <= ld_data;
+      end
+      if (rsv_ready && rsv_ok) begin
+        for (int r = 0; r < SLOT_ROWS; r++) expected[rsv_slot][r] <= '0;
+      end
+    end
+  end
+
+  row_data_of_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_valid && !copy_spoiled && (row_index < 6'(SLOT_ROWS)) |->
+      (row_data == expected[copy_slot][row_index]));
+
 endmodule
 
 bind msl_keystore msl_keystore_chk u_msl_keystore_chk (
@@ -150,5 +261,22 @@ bind msl_keystore msl_keystore_chk u_msl_keystore_chk (
     .sweep_slot  (sweep_slot),
     .sweep_row   (sweep_row),
     .load_write  (load_write),
-    .load_slot   (buf_slot)
+    .load_slot   (buf_slot),
+    .zero_now    (zero_now),
+    .slot_type   (slot_type),
+    .slot_gen    (slot_gen),
+    .cp_slot     (key.cp_slot),
+    .cp_func     (key.cp_func),
+    .cp_type     (key.cp_type),
+    .cp_gen      (key.cp_gen),
+    .cp_revoked  (key.cp_revoked),
+    .copy_reading(cp_state != CP_IDLE),
+    .row_index   (key.row_index),
+    .row_last    (key.row_last),
+    .ld_valid    (key.ld_valid),
+    .ld_ready    (key.ld_ready),
+    .ld_slot     (key.ld_slot),
+    .ld_word     (key.ld_word),
+    .ld_data     (key.ld_data),
+    .ld_cancel   (key.ld_cancel)
 );
