@@ -11,7 +11,7 @@ name=formal_${model}_$task
 job=${model}_$task
 depth=$(sed -n "s/^$job: depth \([0-9]*\)$/\1/p" formal/units.sby)
 mode=$(sed -n "s/^$task: mode \([a-z]*\)$/\1/p" formal/units.sby)
-if [ -z "$mode" ] || { [ "$mode" = bmc ] && [ -z "$depth" ]; }; then
+if [ -z "$mode" ] || { [ "$mode" != prove ] && [ -z "$depth" ]; }; then
   echo "TEST $name FAIL no mode or depth for task $job in formal/units.sby"
   exit 1
 fi
@@ -35,7 +35,7 @@ cpu=$(awk -v t="$ticks" -v s="$cpu_start" '{printf "%d", ($14 + $15 + $16 + $17 
 tail -n 12 "$dir/$job.log"
 
 # Anything but a finished proof fails: a counterexample, an error, a time-out or an unknown result
-reached=$(grep -o "Checking assertions in step [0-9]*" "$dir/$job.log" | tail -n 1 | grep -o "[0-9]*$")
+reached=$(grep -o -E "Checking (assertions|cover reachability) in step [0-9]*" "$dir/$job.log" | tail -n 1 | grep -o "[0-9]*$")
 if [ $status -eq 124 ] || grep -q -E "DONE \(TIMEOUT|Reached TIMEOUT" "$dir/$job.log"; then
   echo "TEST $name FAIL time-out after $seconds s (step ${reached:-none})"
   exit 1
@@ -43,6 +43,10 @@ fi
 if [ $status -eq 0 ] && grep -q "DONE (PASS" "$dir/$job.log"; then
   if [ "$mode" = prove ]; then
     echo "TEST $name PASS every property holds in every reachable state (abc pdr), $seconds s wall, $cpu s CPU"
+  elif [ "$mode" = cover ]; then
+    steps=$(sed -n 's/.*Reached cover statement in step \([0-9]*\) at [^:]*: \(.*\)$/\2 at \1/p' "$dir/$job.log" \
+      | sort -u | paste -sd, - | sed 's/,/, /g')
+    echo "TEST $name PASS every cover reached within $depth cycles of reset ($steps), $seconds s wall, $cpu s CPU"
   else
     echo "TEST $name PASS no counterexample within $depth cycles of reset, $seconds s wall, $cpu s CPU"
   fi

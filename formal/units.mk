@@ -4,20 +4,28 @@ FORMAL_UNITS_LIMIT ?= 1200
 FORMAL_UNITS_LONG_LIMIT ?= 7200
 FORMAL_UNITS_MEMORY_KB ?= 6000000
 
-FORMAL_UNITS := qm dma
+FORMAL_UNITS := qm dma keystore dispatch
 
 # Package sizes per harness: two queues and functions, rings of four, four job-table entries and
 # four AXI IDs. Each list names the localparams of msl_pkg that the harness overrides.
 FORMAL_QM_SIZES := NUM_FUNCS=2 FUNC_BITS=1 NUM_QUEUES=2 QUEUE_BITS=1 NUM_JOBS=4 JOB_BITS=2 RING_IDX_BITS=2
 FORMAL_DMA_SIZES := NUM_FUNCS=2 FUNC_BITS=1 AXI_ID_BITS=2
+FORMAL_KEYSTORE_SIZES := NUM_FUNCS=2 FUNC_BITS=1 NUM_SLOTS=2 SLOT_BITS=1
+FORMAL_DISPATCH_SIZES := NUM_FUNCS=2 FUNC_BITS=1 NUM_QUEUES=2 QUEUE_BITS=1 NUM_JOBS=4 JOB_BITS=2 \
+                         NUM_SLOTS=2 SLOT_BITS=1
 
 FORMAL_QM_RTL := rtl/if/msl_fnrst_if.sv rtl/if/msl_qcfg_if.sv rtl/if/msl_dma_rd_if.sv rtl/if/msl_dma_wr_if.sv \
                  rtl/if/msl_job_if.sv rtl/lib/msl_fifo.sv \
                  $(filter rtl/host/msl_qm%,$(shell cat rtl/host/regs_qm.f)) formal/msl_qm_formal.sv
 FORMAL_DMA_RTL := rtl/if/msl_fnrst_if.sv rtl/if/msl_dma_rd_if.sv rtl/if/msl_dma_wr_if.sv rtl/lib/msl_fifo.sv \
                   $(filter rtl/host/msl_dma%,$(shell cat rtl/host/dma.f)) formal/msl_dma_formal.sv
+FORMAL_KEYSTORE_RTL := rtl/if/msl_fnrst_if.sv rtl/if/msl_key_if.sv rtl/host/msl_keystore.sv \
+                       formal/msl_keystore_formal.sv
+FORMAL_DISPATCH_RTL := rtl/pkg/msl_curve_pkg.sv rtl/pkg/msl_ucode_pkg.sv $(filter rtl/if/%,$(shell cat rtl/common.f)) \
+                       $(filter rtl/host/msl_dispatch%,$(shell cat rtl/host/dispatch.f)) formal/msl_dispatch_formal.sv
 
-.PHONY: formal formal-long formal-setup formal-qm formal-qm-deep formal-dma formal-qm-prove formal-dma-prove
+.PHONY: formal formal-long formal-setup formal-qm formal-qm-deep formal-dma formal-qm-prove formal-dma-prove \
+        formal-keystore formal-keystore-deep formal-dispatch formal-dispatch-deep formal-keystore-prove
 
 TESTS += formal
 
@@ -27,7 +35,9 @@ formal-setup:
 	@cp formal/units.sby $(FORMAL_UNITS_DIR)/units.sby
 	@for unit in $(FORMAL_UNITS); do \
 	  case $$unit in qm) sizes="$(FORMAL_QM_SIZES)"; rtl="$(FORMAL_QM_RTL)" ;; \
-	                 dma) sizes="$(FORMAL_DMA_SIZES)"; rtl="$(FORMAL_DMA_RTL)" ;; esac; \
+	                 dma) sizes="$(FORMAL_DMA_SIZES)"; rtl="$(FORMAL_DMA_RTL)" ;; \
+	                 keystore) sizes="$(FORMAL_KEYSTORE_SIZES)"; rtl="$(FORMAL_KEYSTORE_RTL)" ;; \
+	                 dispatch) sizes="$(FORMAL_DISPATCH_SIZES)"; rtl="$(FORMAL_DISPATCH_RTL)" ;; esac; \
 	  cp rtl/pkg/msl_pkg.sv $(FORMAL_UNITS_DIR)/$$unit/msl_pkg.sv; \
 	  for size in $$sizes; do \
 	    sed -i "s/\(localparam int unsigned $${size%%=*} = \)[0-9]*;/\1$${size#*=};/" \
@@ -49,6 +59,16 @@ formal-dma: formal-setup
 	@status=0; $(call FORMAL_UNIT_RUN,dma,dma_rd,bmc,$(FORMAL_UNITS_LIMIT),-G WRITES=0) || status=1; \
 	  $(call FORMAL_UNIT_RUN,dma,dma_wr,bmc,$(FORMAL_UNITS_LIMIT),-G READS=0) || status=1; exit $$status
 
+# Each bound is followed by a cover run of the same depth that must reach a copy, a zeroization end
+# or a job end, so a bound too short to see them fails
+formal-keystore: formal-setup
+	@status=0; $(call FORMAL_UNIT_RUN,keystore,keystore,bmc3,$(FORMAL_UNITS_LIMIT)) || status=1; \
+	  $(call FORMAL_UNIT_RUN,keystore,keystore,cover,$(FORMAL_UNITS_LIMIT)) || status=1; exit $$status
+
+formal-dispatch: formal-setup
+	@status=0; $(call FORMAL_UNIT_RUN,dispatch,dispatch,bmc,$(FORMAL_UNITS_LIMIT)) || status=1; \
+	  $(call FORMAL_UNIT_RUN,dispatch,dispatch,cover,$(FORMAL_UNITS_LIMIT)) || status=1; exit $$status
+
 # The first completion write comes 23 cycles after reset, beyond the bound of the CI run
 formal-qm-deep: formal-setup
 	@$(call FORMAL_UNIT_RUN,qm,qm_deep,bmc,$(FORMAL_UNITS_LONG_LIMIT))
@@ -63,4 +83,19 @@ formal-dma-prove: formal-setup
 formal:
 	@scripts/run_test.sh formal bash -c 'for unit in $(FORMAL_UNITS); do $(MAKE) --no-print-directory formal-$$unit; done'
 
-formal-long: formal-qm-deep $(addprefix formal-,$(addsuffix -prove,$(FORMAL_UNITS)))
+# A job that runs on the engine ends at cycle 14, beyond the CI bound
+formal-dispatch-deep: formal-setup
+	@status=0; $(call FORMAL_UNIT_RUN,dispatch,dispatch_deep,bmc,$(FORMAL_UNITS_LONG_LIMIT),-G ENGINE_RUN=1) || status=1; \
+	  $(call FORMAL_UNIT_RUN,dispatch,dispatch_deep,cover,$(FORMAL_UNITS_LONG_LIMIT),-G ENGINE_RUN=1) || status=1; \
+	  exit $$status
+
+# A zeroization of a loaded key ends at cycle 40, beyond the CI bound
+formal-keystore-deep: formal-setup
+	@status=0; $(call FORMAL_UNIT_RUN,keystore,keystore_deep,bmc3,$(FORMAL_UNITS_LONG_LIMIT),-G LOADED_KEY=1) || status=1; \
+	  $(call FORMAL_UNIT_RUN,keystore,keystore_deep,cover,$(FORMAL_UNITS_LONG_LIMIT),-G LOADED_KEY=1) || status=1; \
+	  exit $$status
+
+formal-keystore-prove: formal-setup
+	@$(call FORMAL_UNIT_RUN,keystore,keystore,prove,$(FORMAL_UNITS_LONG_LIMIT))
+
+formal-long: formal-qm-deep formal-keystore-deep formal-dispatch-deep formal-qm-prove formal-dma-prove formal-keystore-prove

@@ -5,6 +5,15 @@ qm_prove qm prove
 dma_rd_bmc dma_rd bmc
 dma_wr_bmc dma_wr bmc
 dma_prove dma prove
+keystore_bmc3 keystore bmc3
+keystore_cover keystore cover
+keystore_deep_bmc3 keystore_deep bmc3
+keystore_deep_cover keystore_deep cover
+keystore_prove keystore prove
+dispatch_bmc dispatch bmc
+dispatch_cover dispatch cover
+dispatch_deep_bmc dispatch_deep bmc
+dispatch_deep_cover dispatch_deep cover
 
 [options]
 bmc: mode bmc
@@ -12,10 +21,22 @@ qm_bmc: depth 18
 qm_deep_bmc: depth 28
 dma_rd_bmc: depth 11
 dma_wr_bmc: depth 16
+keystore_bmc3: depth 32
+keystore_cover: depth 32
+keystore_deep_bmc3: depth 41
+keystore_deep_cover: depth 41
+dispatch_bmc: depth 10
+dispatch_cover: depth 10
+dispatch_deep_bmc: depth 15
+dispatch_deep_cover: depth 15
+bmc3: mode bmc
 prove: mode prove
+cover: mode cover
 
 [engines]
+bmc3: abc bmc3
 bmc: smtbmc yices
+cover: smtbmc yices
 prove: abc pdr
 
 [script]
@@ -24,6 +45,10 @@ qm_deep: read_rtlil qm_deep_model.il
 dma_rd: read_rtlil dma_rd_model.il
 dma_wr: read_rtlil dma_wr_model.il
 dma: read_rtlil dma_model.il
+keystore: read_rtlil keystore_model.il
+keystore_deep: read_rtlil keystore_deep_model.il
+dispatch: read_rtlil dispatch_model.il
+dispatch_deep: read_rtlil dispatch_deep_model.il
 
 [files]
 qm: qm_model.il
@@ -31,3 +56,7 @@ qm_deep: qm_deep_model.il
 dma_rd: dma_rd_model.il
 dma_wr: dma_wr_model.il
 dma: dma_model.il
+keystore: keystore_model.il
+keystore_deep: keystore_deep_model.il
+dispatch: dispatch_model.il
+dispatch_deep: dispatch_deep_model.il
