@@ -106,12 +106,8 @@ module msl_dispatch_formal
   end
 
   logic rst_n = 1'b0;
-  logic past_valid = 1'b0;
 
-  always_ff @(posedge clk) begin
-    rst_n      <= 1'b1;
-    past_valid <= 1'b1;
-  end
+  always_ff @(posedge clk) rst_n <= 1'b1;
 
   msl_job_if job ();
   msl_dma_rd_if stage_rd ();
