@@ -6,8 +6,9 @@ FORMAL_UNITS_MEMORY_KB ?= 6000000
 
 FORMAL_UNITS := qm dma keystore dispatch
 
-# Package sizes per harness: two queues and functions, rings of four, four job-table entries and
-# four AXI IDs. Each list names the localparams of msl_pkg that the harness overrides.
+# Package sizes per harness: two queues and functions, rings of four, four job-table entries, four
+# AXI IDs and two key slots. Each list names the localparams of msl_pkg that the harness overrides.
+# SLOT_WORDS stays, because the key store places 12 rows of a slot in each RAM group.
 FORMAL_QM_SIZES := NUM_FUNCS=2 FUNC_BITS=1 NUM_QUEUES=2 QUEUE_BITS=1 NUM_JOBS=4 JOB_BITS=2 RING_IDX_BITS=2
 FORMAL_DMA_SIZES := NUM_FUNCS=2 FUNC_BITS=1 AXI_ID_BITS=2
 FORMAL_KEYSTORE_SIZES := NUM_FUNCS=2 FUNC_BITS=1 NUM_SLOTS=2 SLOT_BITS=1
