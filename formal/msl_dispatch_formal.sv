@@ -3,7 +3,7 @@ module msl_dispatch_formal
   import msl_pkg::*;
   import msl_dispatch_pkg::*;
 #(
-    parameter bit ENGINE_RUN = 1'b0  // the job-end cover needs a job that ran on the engine
+    parameter bit RUNNING = 1'b0  // cover a staging write while a program runs
 ) (
     input logic clk,
 
@@ -457,22 +457,11 @@ module msl_dispatch_formal
   end
 
   // REACH
-  // A job end, from decode or after an engine run
-  logic [NUM_JOBS-1:0] ran;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ran <= '0;
-    end else begin
-      if (job_take) ran[job_tag] <= 1'b0;
-      if (eng_done && eng_done_status != ENG_ABORTED)
-        ran[u_dispatch.ctx_job[eng_done_ctx].tag] <= 1'b1;
-    end
-  end
-
+  // A job end, and a staging write into the other context while a program runs
   always_comb begin
     if (rst_n) begin
-      job_end_reached : cover (end_take && (ran[job.end_tag] || !ENGINE_RUN));
+      job_end_reached : cover (end_take);
+      if (RUNNING) stage_beside_run_reached : cover (eng[0].st_wr_valid && eng_busy);
     end
   end
 

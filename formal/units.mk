@@ -84,10 +84,10 @@ formal-dma-prove: formal-setup
 formal:
 	@scripts/run_test.sh formal bash -c 'for unit in $(FORMAL_UNITS); do $(MAKE) --no-print-directory formal-$$unit; done'
 
-# A job that runs on the engine ends at cycle 14, beyond the CI bound
+# The first staging write beside a running program comes at cycle 14, beyond the CI bound
 formal-dispatch-deep: formal-setup
-	@status=0; $(call FORMAL_UNIT_RUN,dispatch,dispatch_deep,bmc,$(FORMAL_UNITS_LONG_LIMIT),-G ENGINE_RUN=1) || status=1; \
-	  $(call FORMAL_UNIT_RUN,dispatch,dispatch_deep,cover,$(FORMAL_UNITS_LONG_LIMIT),-G ENGINE_RUN=1) || status=1; \
+	@status=0; $(call FORMAL_UNIT_RUN,dispatch,dispatch_deep,bmc,$(FORMAL_UNITS_LONG_LIMIT),-G RUNNING=1) || status=1; \
+	  $(call FORMAL_UNIT_RUN,dispatch,dispatch_deep,cover,$(FORMAL_UNITS_LONG_LIMIT),-G RUNNING=1) || status=1; \
 	  exit $$status
 
 # A zeroization of a loaded key ends at cycle 40, beyond the CI bound
