@@ -504,10 +504,66 @@ Each line is a failing test, a missed target or a feature not built yet.
     manager and on the DMA with both paths. The pdr runs were stopped
     unfinished after 50 minutes (queue manager) and 60 minutes (DMA), so
     nothing is proved unbounded.
-  - Not done: the key store (owner mask, generation, zeroization bound), the
-    dispatcher (one end per started job, staged context held while the
-    engine runs), the fetch-to-completion progress bound, and a write that
-    is answered at least once.
+  - Key store (`formal-keystore`, 2 slots and 2 functions at the full slot
+    size). A copy is granted only to a function in the slot's owner mask
+    with the slot's type and generation, every row on the copy port belongs
+    to a granted copy, and a copy whose slot changed while its rows were
+    read ends revoked. One freely chosen row of one slot is followed from
+    the load port, and in a clean copy it must hold the words loaded since
+    the reservation, with zeros elsewhere. The latest zeroization request
+    of a slot ends within 13 cycles per slot of the store (26 here, 416 at
+    full size). The age is counted from the latest request, because a
+    request that arrives as its slot's sweep ends restarts that sweep, so
+    a slot that is asked again and again stays marked and keeps key_busy
+    high (a first run with the age counted from the mark failed at cycle
+    27). The dispatcher is free, except that it loads only slots it
+    reserved, one load at a time, with the words of a row together. The
+    RAM is replaced by a stand-in that keeps two bits of each word, and
+    loaded words have no other bits set. abc bmc3 is used because smtbmc
+    on the full-width RAM took 105 CPU-seconds to reach cycle 27.
+  - Key store results. There is no counterexample within 32 cycles (7
+    CPU-seconds, and 7 for the cover run). The cover run reaches the end of
+    the reset zeroization at cycle 13 and a clean copy of loaded words at
+    cycle 30. A zeroization of a loaded key ends only at cycle 40, so
+    `formal-keystore-deep` (outside CI) runs the same harness to 41 cycles.
+    Its one run was stopped after 70 minutes with no counterexample in
+    cycles 0 to 38, so it has not finished. abc pdr
+    (`formal-keystore-prove`) was stopped unfinished at frame 30 after 15
+    minutes.
+  - Dispatcher (`formal-dispatch`, one engine, 2 functions, 4 job tags, 2
+    slots). Every end names a live job, and every live job is held by
+    decode, the queue, the stager, a context or the end register, so a
+    started job ends at most once and is not lost unless a function reset
+    drops it. No staging write, unload read or zeroize reaches the context
+    that the engine runs. The queue manager, DMA, key store, entropy source
+    and engine are free models. Descriptor fields and data words are
+    narrowed to a few free bits, and a data word is 0, 1 or near the top of
+    its range.
+  - Dispatcher results. There is no counterexample within 10 cycles (13
+    CPU-seconds, and 11 for the cover run). The cover run reaches a job end
+    from decode at cycle 5. Separate cover runs found the first staging
+    write at cycle 8, the first engine start at cycle 12, a staging write
+    into the other context while a program runs at cycle 14, the first end
+    of a job that ran on the engine at cycle 17, and no unload read within
+    15 cycles. The CI bound therefore checks staging writes only while no
+    program runs. `formal-dispatch-deep` (outside CI) runs the harness to
+    15 cycles, with no counterexample (776 CPU-seconds, 37 minutes of wall
+    time), and its cover run reaches the staging write beside a running
+    program at cycle 14. No unbounded proof of the dispatcher was tried,
+    because the AIG flow that abc needs rejects its x constants.
+  - Planted bugs, each on a copy of one RTL file: a copy granted without
+    the owner-mask check fails `copy_grant_checked` at cycle 27, an end
+    register that is not cleared by end_ready fails `end_of_live_job` at
+    cycle 6, and a decode that leaves D_END whether or not its end was
+    taken fails `live_job_held` at cycle 9.
+  - With both harnesses `make formal` took 89 CPU-seconds (92 s of wall
+    time).
+  - These properties are also concurrent assertions in `msl_keystore_chk`
+    and `msl_dispatch_chk`, run by `test-keystore`, `test-dispatch` and
+    `test-dispatch-one-engine`.
+  - Not done: a bound on the time from a job's start to its end, a bound
+    that reaches an unload, the fetch-to-completion progress bound, and a
+    write that is answered at least once.
   - The properties are also concurrent assertions in `msl_qm_chk` and
     `msl_dma_chk`, run by `test-qm` and `test-dma`. The reset bus enters each
     harness in one section (RESET BUS), so the change to a set of functions
