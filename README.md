@@ -46,7 +46,7 @@ and the design review table in `doc/design_review.rst`.
 | `rtl/chk` | bound checker modules with the concurrent assertions |
 | `rtl/msl_pke.f`, `rtl/msl_pke_rot.f` | file lists of each build (`*_chk.f` add the checkers) |
 | `dv` | unit benches, top-level testbenches, reference model, DPI-C on OpenSSL, mutant table |
-| `formal` | constant-time self-composition of the engine, unit proofs of the queue manager and DMA (SymbiYosys) |
+| `formal` | constant-time self-composition of the engine, unit proofs of the queue manager, DMA, key store and dispatcher (SymbiYosys) |
 | `syn` | synthesis, timing and placement scripts, one config and SDC |
 | `sw/msl_pke_regs.h` | register header for software, both builds |
 | `scripts` | microcode assembler, curve constant generator, CI, mutant and report scripts |
@@ -151,7 +151,8 @@ sources, the scripts and the Yosys version matches.
 
 Other targets outside `make ci`: `formal-ct-ci`, `formal-ct-leak`,
 `formal-ct-sim`, `formal-long`, `formal-qm-deep`, `formal-qm-prove`,
-`formal-dma-prove`, `mutants-equiv`, `test-seq-refmul`, `synth` (the full
+`formal-dma-prove`, `formal-keystore-deep`, `formal-keystore-prove`,
+`formal-dispatch-deep`, `mutants-equiv`, `test-seq-refmul`, `synth` (the full
 `msl_pke`), `synth-host`, `synth-engine`, `synth-mmul`, `synth-dma` and
 `pnr-engine`.
 
@@ -251,7 +252,7 @@ only `flr_stages` and `tamper_stages` were run on this tree.
 | `test-addsub`, `test-addsub-w16`, `test-scalar`, `test-scalar-w16`, `test-opram` | the datapath units against Python integers, and no residue of a job in the add/subtract and scalar units after the clear at its end and after an abort placed where an FLR or a tamper meets it |
 | `test-regs`, `test-qm`, `test-dma`, `test-entropy`, `test-dispatch`, `test-dispatch-one-engine`, `test-keystore` | the host units with models of their neighbours |
 | `test-ossl-dpi` | the OpenSSL DPI-C library against known answers |
-| `formal` | bounded proofs of the queue manager and the DMA on reduced packages (`formal-qm`, `formal-dma`); `formal-long` (outside CI) runs the queue manager to 28 cycles and abc pdr on both harnesses |
+| `formal` | bounded proofs of the queue manager, the DMA, the key store and the dispatcher on reduced packages (`formal-qm`, `formal-dma`, `formal-keystore`, `formal-dispatch`), each with a cover run that shows what its bound reaches; `formal-long` (outside CI) runs the queue manager to 28 cycles and abc pdr on the queue manager and DMA harnesses |
 
 Signatures produced by `test-top`, `test-rot`, `test-engine-sign` and
 `test-engine-rsa` are verified again by Python `cryptography` inside the
@@ -478,14 +479,16 @@ Each line is a failing test, a missed target or a feature not built yet.
   Each harness elaborates the unit on a copy of `msl_pkg` with the sizes
   given in `formal/units.mk`. The register block, the reset bus, the memory
   and the neighbouring units are free inputs under the protocol assumptions
-  written in the harness. The whole target took 77 CPU-seconds (441 s of
-  wall time on a loaded machine).
+  written in the harness. With the key store and dispatcher harnesses below,
+  the whole target took 89 CPU-seconds (92 s of wall time).
 
   | target | sizes | result | CPU |
   |---|---|---|---|
   | `formal-qm` | 2 queues and functions, rings of 4, 4 job-table entries | no counterexample within 18 cycles | 34 s |
   | `formal-dma`, reads | 2 functions, 4 AXI IDs, requests of 1 to 64 bytes, writes idle | no counterexample within 11 cycles | 21 s |
   | `formal-dma`, writes | the same with reads idle | no counterexample within 16 cycles | 20 s |
+  | `formal-keystore` | 2 slots and 2 functions, full slot size, RAM words cut to 2 bits | no counterexample within 32 cycles | 7 s |
+  | `formal-dispatch` | one engine, 2 functions, 4 job tags, 2 slots | no counterexample within 10 cycles | 13 s |
 
   - Queue manager. Descriptor reads and completion writes of each queue
     follow ring order, each completion names its own SQ slot and phase, a
