@@ -68,24 +68,37 @@ build folder.
 clone, and we aim at 30 minutes of wall time on 8 cores. It therefore runs
 the long tests at reduced counts:
 
-- The constant-time tests at the ports run P-256 sign and RSA-2048 CRT sign
-  only, with the short edge set and two random keys (none for the slowest
-  jobs). The other secret operations are timed at the engine ports in CI and
-  at the ports in `test-top-long`.
-- The scaling test (`test-top-scaling`) takes one P-256 sign per queue, 16 in
-  all, with no long jobs beside them, and measures completions 3 to 11 on the
-  four-engine and the one-engine build.
-- The engine benches take one random key per program and size, and P-256 and
-  P-384 only for the NIST curves. The P-256 sign bench takes 4 random keys
-  beside every edge value and abort. At P-384 CI runs one case of each kind
-  (random verify, sign and key generation jobs, the off-curve and fault
-  cases, the zero s and key load), at 3,072 bits the key load, two public
-  and two sign jobs and the refused keys, and the X25519 bench one case of
-  each kind. The other P-384 and 3,072-bit edge values and four X25519 cases
-  run in `make regress`. Every edge class of the EC and RSA benches runs at
-  P-256 or 2,048 bits in CI.
+- The constant-time tests at the ports run P-256 sign (`ctime`) and
+  RSA-2048 CRT sign (`ct_rsa_sign`) only, on the one-engine build
+  (`test-top-one-engine`), where a lone job takes the same cycles as on
+  four engines. `ctime` takes the short edge set (the keys 1 and n - 1, the
+  nonces 1 and n - 1) and two random keys, `ct_rsa_sign` two keys. The other
+  secret operations are timed at the engine ports in CI and at the ports in
+  `test-top-long`.
+- The scaling test (`test-top-scaling`) takes 12 P-256 signs on the
+  four-engine build and 8 on the one-engine build, with no long jobs beside
+  them, and measures completions 3 to 7 on both.
+- Three top-level tests run shorter in CI and whole in `test-top-long`:
+  `random` stops at 8 signs instead of 16, `cross_page` stages one job from
+  each of its four queues instead of two, and `long_beside` puts two
+  RSA-4096 jobs in each RSA queue and three signs in each sign queue instead
+  of three and four. `x25519` runs 8 jobs and `x25519_all` the rest.
+- The engine benches take one random key per program and size. The NIST
+  curves run at P-256 and P-384 (P-521 in `test-engine-ec-p521`), and at
+  P-384 CI runs one case of each kind (random verify, sign and key
+  generation jobs, the off-curve and fault cases, the zero s and key load).
+  A fault job of key generation or ECDH takes the program's random job as
+  its clean run. The P-256 sign bench runs every edge value and abort
+  beside its random key. The RSA bench runs 2,048 bits with every edge
+  value and 3,072 bits with the key load, one sign, two public jobs and the
+  refused keys. RSA-4096 runs in `test-engine-rsa-4096`. The
+  other P-384 and 3,072-bit edge values and four X25519 cases run in `make
+  regress`. Every edge class of the EC and RSA benches runs at P-256 or
+  2,048 bits in CI.
+- `test-ct-pair` compares three pairs of engines, `test-ct-pair-full` six.
 - The RSA programs on Python integers run the edge keys at 2,048 bits in CI
-  and at every size in `test-ucode-model-rsa-full`.
+  and at every size in `test-ucode-model-rsa-full`. The NIST programs on
+  Python integers run P-384 in CI and P-521 in `test-ucode-model-p521`.
 - The top-level ECDH test takes the off-curve refusal, which runs the whole
   program, at P-256 only; the long run (`curves`) takes it at every curve.
 
@@ -94,7 +107,7 @@ Each requirement's target is measured in CI by the following targets:
 | target of the requirements | CI target (test) |
 |---|---|
 | one cycle count per program and size at the engine ports | `test-engine-sign`, `test-engine-ec` (P-256 and P-384), `test-engine-x25519`, `test-engine-rsa` |
-| zero spread and one AXI request sequence per secret operation at the ports | `test-top` (ctime, ct_rsa_sign); the other operations in `test-top-long` |
+| zero spread and one AXI request sequence per secret operation at the ports | `test-top-one-engine` (ctime, ct_rsa_sign); the other operations in `test-top-long` |
 | P-256 sign within 60,000 cycles, verify within 120,000, one engine | `test-engine-sign`, `test-engine-ec` |
 | RSA-2048 CRT sign within 200,000 cycles | `test-engine-rsa` (case `rsa_sign_2048_budget`) |
 | four engines at least 3.6 times one engine on P-256 signs | `test-top-scaling` |
