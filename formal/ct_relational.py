@@ -1,9 +1,9 @@
 #!/usr/bin/env python3
 """Add the relational invariant of the constant-time proof to the elaborated harness.
 
-Every flip-flop of engine a is asserted equal to its twin in engine b after the reset
-cycle, except the data registers named in formal/ct_data_regs.txt. The compared registers
-are assumed equal in the reset cycle, because both copies power up alike. The data
+Every flip-flop of engine a is asserted equal to its twin in engine b in every cycle,
+except the data registers named in formal/ct_data_regs.txt. The compared registers are
+assumed equal in the reset cycle, because both copies power up alike. The data
 registers are cut. Every line of the list must match a flip-flop, and a flip-flop whose
 twin wire is missing stops the script, so a renamed register cannot drop out of the
 invariant unseen.
@@ -148,8 +148,11 @@ def main():
     if unused:
         sys.exit(f"{args.data}: lines {unused} match no flip-flop")
 
-    # Cells appended at the end of the module: per register one $eq, an $assert after the
-    # reset cycle and an $assume in it, because both copies power up alike
+    # Cells appended at the end of the module: per register one $eq, an $assert in every
+    # cycle and an $assume in the reset cycle, because both copies power up alike. The
+    # assertion is not gated by rst_n. In the reset cycle it follows from the assumption, so
+    # the property is the same, but the induction step then assumes plain equalities, which
+    # the solver substitutes. Gated, it took bitwuzla ten times as long.
     extra = [
         "  wire $ct_in_reset",
         "  cell $not $ct_reset_not",
@@ -181,7 +184,7 @@ def main():
             "  end",
             f"  cell $assert \\equal:{label}",
             f"    connect \\A {equal}",
-            "    connect \\EN \\rst_n",
+            "    connect \\EN 1'1",
             "  end",
             f"  cell $assume \\power_up:{label}",
             f"    connect \\A {equal}",
