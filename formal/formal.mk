@@ -25,8 +25,7 @@ formal-ct-setup:
 # (multiplier slot state) and one-element arrays break the SMT export. Only the
 # operand RAM banks stay memories. The memory cap keeps a run from taking the
 # shared machine down with it. The passes of prep are spelled out without its stat and
-# check, which only report and cost a fifth of the elaboration. The netlist written is
-# byte for byte the one prep gives.
+# check, which only report. The netlist written is byte for byte the one prep gives.
 FORMAL_CT_MODEL_SCRIPT = read_slang --top msl_ct_miter -f $(FORMAL_DIR)/ct_files.f; \
   hierarchy -check -top msl_ct_miter; proc; future; opt_expr -keepdc; opt_clean; opt -noff -keepdc; \
   wreduce -keepdc; opt_clean; memory_collect; opt -noff -keepdc -fast; sort; \
