@@ -25,9 +25,10 @@ formal-ct-setup:
 # (multiplier slot state) and one-element arrays break the SMT export. Only the
 # operand RAM banks stay memories. The memory cap keeps a run from taking the
 # shared machine down with it. The passes of prep are spelled out without its stat and
-# check, which only report. The netlist written is byte for byte the one prep gives.
+# check, which only report, and without proc, because read_slang leaves no processes.
+# The netlist written is byte for byte the one prep gives.
 FORMAL_CT_MODEL_SCRIPT = read_slang --top msl_ct_miter -f $(FORMAL_DIR)/ct_files.f; \
-  hierarchy -check -top msl_ct_miter; proc; future; opt_expr -keepdc; opt_clean; opt -noff -keepdc; \
+  hierarchy -check -top msl_ct_miter; future; opt_expr -keepdc; opt_clean; opt -noff -keepdc; \
   wreduce -keepdc; opt_clean; memory_collect; opt -noff -keepdc -fast; sort; \
   memory_map t:$$mem_v2 n:*storage* %d t:$$mem_v2 n:*u_queue.storage %i %u; opt -fast; async2sync
 
