@@ -34,6 +34,9 @@ export CI_TOP_JOBS=$((cores >= 8 ? cores : CI_WIDE_JOBS))
 # launcher keys the objects on a checksum of the precompiled header's text, since the .gch
 # bytes differ between two compiles.
 if command -v ccache >/dev/null; then
+  # ccache hashes the locale. With none set, Python sets LC_CTYPE for its children, so the
+  # mutant copies built under scripts/mutants.py missed every object of the tree's builds.
+  export LC_ALL=C.UTF-8
   export OBJCACHE=$PWD/scripts/objcache.sh
   export CCACHE_PCH_EXTSUM=true
   export CCACHE_DIR=$(realpath -m "$BUILD/ccache")
