@@ -63,9 +63,9 @@ regress:
 ci:
 	scripts/ci.sh
 
-# The CI run gives the largest builds and the elaboration more jobs, they are on its critical path
+# The CI run gives the elaboration more jobs, it is on its critical path
 ifneq ($(CI_WIDE_JOBS),)
-test-rot engine-bench test-seq ci-check-elab-dpu: JOBS := $(CI_WIDE_JOBS)
+ci-check-elab-dpu: JOBS := $(CI_WIDE_JOBS)
 endif
 ifneq ($(CI_TOP_JOBS),)
 test-top test-pke-smoke: JOBS := $(CI_TOP_JOBS)
