@@ -449,10 +449,29 @@ Each line is a failing test, a missed target or a feature not built yet.
   planted fault.
 - In `make synth-mmul` the multiplier's quotient path closes its third stage
   (+311 ps into the lane register), but the 16 by 16 digit products of its
-  second stage and of the a·c multiplier miss by 6 and 51 ps. The drain and
-  the operand store miss by 8,246 and 14,529 ps on unbuffered nets that
-  select or load a whole 512-bit row (unplaced netlist, a few cells of logic
-  on each path).
+  second stage and of the a·c multiplier miss by 6 and 51 ps (-50.8 ps
+  worst in the `msl_mmul_quot_syn` shell). Each digit product written out
+  as sixteen AND rows, a carry-save tree and a prefix add met 2.5 ns in the
+  same run (+79 ps worst in the shell, +300 and +274 ps on the two product
+  stages, a fifth more cells), with every multiplier and engine test
+  passing. It was not adopted, because Verilator evaluates every row of
+  that tree in every cycle: side by side, `test-engine-x25519` took 109
+  CPU-seconds against 88 and the engine build 199 against 181, which the
+  CI budget cannot take. Yosys' `-booth` mapping of the plain product was
+  also tried and missed by 654 ps. The drain and the operand store miss by
+  8,246 and 14,529 ps, the preparation multiplier by 28,001 ps from its
+  inputs, and the beat issue by 10,885 ps (6,026 register to register), on
+  unbuffered nets that select or load a whole 512-bit row or fan out the
+  slot number (unplaced netlist, a few cells of logic on each path).
+- `msl_ram_1p_chk` checks `address_in_range` in every cycle, reset
+  included. With other random start-up values (seen when the top-level
+  testbench renamed its DUT instance) it fired at the first clock edge of
+  the key store's group 3, before reset had reached the RAM's control. The
+  tree passes with seed 1. The assertion is not yet gated by reset.
+- A zeroization request that arrives in the cycle its own slot's sweep
+  ends restarts that sweep (found by the key store proof). Requests
+  repeated at that rate would keep `key_busy` high and could hold an FLR
+  acknowledgement past its bound. This has not been simulated.
 - Timing at 2.5 ns is not met in the unplaced netlists (table above), and
   only `msl_dma` has been placed. `make synth-pke` finished once, on a copy
   of the tree from before this tree's multiplier split and new programs
