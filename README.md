@@ -409,23 +409,25 @@ rather than logic depth. All figures are ASAP7 RVT at the slow corner with a
 The unit rows above were synthesized on the previous tree, before this
 tree's multiplier split and new programs.
 
-Multiplier modules alone (`synth-mmul`, unplaced, worst slack in ps). On
-this tree: quotient path in its register shell (`msl_mmul_quot_syn`) -51,
-with stage 1 +85, stage 3 +311 into the lane register and the digit
-products of stage 2 and of the a·c multiplier -6 and -51; early word 0 of a
-result in its register shell (`msl_mmul_head_syn`) -444, of which two
-unbuffered cells driving the radix-4 quotient's selects take 2,261 ps (run
-for that module alone); low product +5;
-copy -396 (+622 register to register); drain -8,246; operand store -14,529
-from its inputs and -208 register to register. The drain and the store fail
-on unbuffered nets that select or load a whole 512-bit row; beat issue -6,009 register to register (15,881 cells), of
-which one unbuffered net takes 5.5 ns (the slot pick is a tree of pairwise
-compares, -13,980 as a chain on the tree before). The issue module was -3,785 with
-5,997 cells before, when its output width parameter defaulted to one bit in
-the run alone and most of the beat record was dropped. From the tree before:
-lane -314, accumulator -16,204 (an unbuffered bank-select decode), resolve
--5,098, B rows met, preparation +183, slot control -415, with paths from
-the module inputs up to -4,674 through unbuffered slot-number fanout.
+Multiplier modules alone (`synth-mmul` on this tree, unplaced, worst slack
+in ps, cells in parentheses):
+
+| module | worst slack | note |
+|---|---|---|
+| `msl_mmul_quot_syn` (quotient path in its register shell) | -51 (33,166) | stage 1 +114, stage 3 +315 into the lane register, the digit products of stage 2 and of the a·c multiplier -6 and -51 |
+| `msl_mmul_quot` alone | -170 (15,346) | at its output port, +146 register to register |
+| `msl_mmul_low` | +5 (14,302) | |
+| `msl_mmul_prep` | -28,001 | from its inputs, +157 register to register |
+| `msl_mmul_head_syn` | -444 (6,557) | two unbuffered cells driving the radix-4 quotient's selects |
+| `msl_mmul_lane` | -314 (29,830) | |
+| `msl_mmul_acc` | -15,526 (43,257) | an unbuffered bank-select decode |
+| `msl_mmul_resolve` | -7,257 (32,113) | |
+| `msl_mmul_rows` | met (2,240) | |
+| `msl_mmul_copy` | -424 (1,785) | |
+| `msl_mmul_drain` | -8,246 (5,051) | an unbuffered net that selects a whole 512-bit row |
+| `msl_mmul_store` | -14,593 (23,357) | from its inputs, -203 register to register |
+| `msl_mmul_issue` | -10,885 (19,524) | -6,026 register to register through the unbuffered slot pick |
+| `msl_mmul_slots` | -4,552 (28,497) | -3,684 register to register |
 
 ## Known issues
 
@@ -465,9 +467,9 @@ Each line is a failing test, a missed target or a feature not built yet.
   slot number (unplaced netlist, a few cells of logic on each path).
 - `msl_ram_1p_chk` checks `address_in_range` in every cycle, reset
   included. With other random start-up values (seen when the top-level
-  testbench renamed its DUT instance) it fired at the first clock edge of
-  the key store's group 3, before reset had reached the RAM's control. The
-  tree passes with seed 1. The assertion is not yet gated by reset.
+  testbench renamed its DUT instance) it fired at the first clock edge on
+  the RAM of the key store's group 3, while the registers still held their
+  start-up values. The tree passes with seed 1. The assertion is not yet gated by reset.
 - A zeroization request that arrives in the cycle its own slot's sweep
   ends restarts that sweep (found by the key store proof). Requests
   repeated at that rate would keep `key_busy` high and could hold an FLR
