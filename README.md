@@ -129,19 +129,20 @@ the targets below with `make -k` and ends with the same summary line.
 | `test-engine-rsa-4096` | one RSA-4096 CRT sign |
 | `test-ucode-model-rsa-full` | the RSA programs on Python integers with the edge keys at every size |
 
-The `msl_pke` testbench is built once, in `build/top`, for `test-top`,
-`test-top-scaling`, `test-pke-smoke` and `test-top-long`. It is built
-without module inlining (`--inline-mult 1`), so the four engines share one
-copy of the engine code (75 MB of C++ against 112 MB inlined), and its
-per-cycle code is compiled at -O1. The build took 620 CPU-seconds in the
-last CI run, against 1,557 at -O2 in the run before, and the -O1 build
-simulated within about 5 % of the -O2 one in side-by-side runs. The
-opcode tests at the top level submit their independent jobs together on
-several queues, so the four engines run them side by side. The scaling
-ratio also needs a one-engine build (`build/top_one_engine`), which runs one
-test and is compiled at -O1. The
-sign, NIST-curve, X25519 and RSA benches at the engine ports are one
-Verilator build (`msl_engine_tb`), and `+bench=` picks the one that runs.
+The four-engine `msl_pke` testbench is built once, in `build/top`, for
+`test-top`, `test-top-scaling`, `test-pke-smoke` and `test-top-long`. The
+one-engine build (`build/top_one_engine`) is the reference of the scaling
+ratio and runs `test-top-one-engine`: the constant-time tests, `fault_ec`
+and `key_access`, which run one job at a time and take the same cycles
+there at less than half the CPU time. Both are built without module
+inlining (`--inline-mult 1`), with their generated functions split at
+3,000 statements and their per-cycle code compiled at -O1. Each engine
+still has its own copy of the engine code (about 67 MB of the 85 MB of
+C++ of the four-engine build). The opcode tests at the top level submit
+their independent jobs together on several queues, so the four engines run
+them side by side. The sign, NIST-curve, X25519 and RSA benches at the
+engine ports are one Verilator build (`msl_engine_tb`), and `+bench=`
+picks the one that runs.
 
 In `make ci` the goals that share a build, and every mutant row with the
 test of its bench, run in a sub-make of their own group, because make would
@@ -349,7 +350,7 @@ the counts of killed, proved, waived, surviving and unbuilt rows.
 | Key store acknowledgement of a set with two FLRs and a falling enable, four of six full slots to clear | at most 512 cycles | 54 | `test-keystore` |
 | READY after reset | at most 1,024 cycles | 399, counted from the previous reset release (about 9 cycles early) | `test-pke-smoke` |
 | Reads and writes outstanding on AXI | 16 and 8 | 16 and 8 | `test-dma` |
-| `make ci` on 8 cores, from a clean clone | at most 90 CPU-minutes (user plus system), aim 30 minutes | 151 CPU-minutes (8,606 s user, 461 s system) and 32 minutes of wall time (1,896 s), clean clone, empty HOME, no other work on the machine; 3,503 verdicts passed, 6 failed (the 6 listed known failures). The run pinned to two cores was not made | `.ci/run` |
+| `make ci` on 8 cores, from a clean clone | at most 90 CPU-minutes (user plus system), aim 30 minutes | 77 CPU-minutes (4,450 s user, 191 s system) and 14 minutes of wall time (859 s), clean clone, empty HOME, nothing else running but a paused layout run; 3,435 verdicts passed, 5 failed (the 5 listed known failures) | `.ci/run` |
 
 The P-256 sign program is padded to a fixed 50,000 cycles, so the count
 cannot depend on when the work ends. The blinded scalar is split into three
@@ -484,8 +485,8 @@ Each line is a failing test, a missed target or a feature not built yet.
   and it holds the grown constant table and microcode ROM. Neither build has
   been synthesized since the multiplier's A and result rows moved to RAM.
 - The constant-time proof holds in every cycle of the 16-bit program
-  (`make formal-ct`, k-induction of length 1, 11 minutes of wall time and 9
-  CPU-minutes with the elaboration on a loaded machine, 0.7 GB). Two engines at
+  (`make formal-ct`, k-induction of length 1, 151 CPU-seconds and 165 s of
+  wall time with the elaboration in the last CI run). Two engines at
   16-bit words and two lanes run the program of `rtl/ucode/ct_w16.py`
   (blinding, Booth digits, the signed table scan and the select by a secret
   bit) on equal public inputs and free secrets. Besides the control bundle,
@@ -506,7 +507,7 @@ Each line is a failing test, a missed target or a feature not built yet.
 
   `make ci` runs `formal-ct`. `make formal-ct-ci` is still the bounded run
   of 12 cycles (593 s on a loaded machine), and `make formal-ct-leak` finds
-  the planted leak at step 1 of the same harness (19 s). The list of data
+  the planted leak at step 1 of the same harness (about 110 CPU-seconds). The list of data
   registers names registers of the RTL by path, so a unit change that adds
   a data register makes the proof fail until the list names it.
 - The unit proofs of `make formal` are bounded and run at reduced sizes.
@@ -685,29 +686,18 @@ Each line is a failing test, a missed target or a feature not built yet.
   sequencer's ports, so the proof fails there, and no proof at a level
   where the tags are internal has been run. Row 33 does not build. Row 7's
   proof takes about 110 CPU-seconds, more than its bench would.
-- `make ci` misses its budget of 90 CPU-minutes. The last clean-clone
-  `.ci/run` took 151 CPU-minutes (9,067 CPU-seconds) and 32 minutes of wall
-  time on 8 cores with nothing else running, against 252 CPU-minutes before
-  the reductions of this tree. The 2-core time is not measured; at this CPU
-  time it would be at least 76 minutes. CPU-seconds by part, against the
-  earlier run: the top level 2,955 (5,391), of which the test runs take
-  1,747 (ctime 215, ct_rsa_sign 184, x25519 159, long_beside 137, ec_verify
-  111, rsa_fault 110), the four-engine build 620, the one-engine build 339
-  and the scaling test 226; the 30 mutant rows 2,030 (2,104, which did not
-  count a bench stopped at its kill); the engine-side benches about 2,380
-  (3,370); the host-side benches about 980 (1,286); `formal-ct` 488;
-  elaboration 130 (2,187). About 66 % of the top level's simulation time is
-  engine code, which costs the same on an idle engine as on a busy one.
-- Mutant copies rarely take objects from the tree build's compiler cache.
-  A row whose line changes the model's root header (rows 7, 21 and 31, for
-  example) rebuilds its whole bench, because every file includes that header
-  through the precompiled header. Rows with an unchanged header hit the
-  cache of an earlier copy of the same bench but not that of the tree build
-  (rows 8 and 19 took 3 of 52 and 3 of 38 compiles from the cache, rows 27
-  and 29 after them 35 of 38). The likely cause is that the precompiled
-  header holds absolute paths, which differ between the tree and a copy;
-  this has not been confirmed. Rows 7, 6, 21, 8 and 26 take 963
-  CPU-seconds of the 2,030.
+- `make ci` is within its budget of 90 CPU-minutes on 8 cores (77 CPU-minutes,
+  table above) with about 14 % to spare, on a machine that ran nothing else
+  but a paused layout run. Load on the machine raises the CPU time: the same
+  tree before its last three changes took 97 CPU-minutes beside three other
+  builds and a routing run. By part, in CPU-seconds: the top level 1,812
+  (`test-top` 909, the four-engine build 353, the one-engine build 232,
+  `test-top-one-engine` 186, `test-top-scaling` 131), the engine side 1,203
+  (`test-engine-ec` 254, `engine-bench` 142, `test-engine-rsa` 135), the 31
+  mutant rows 648, the host side 604 (`test-rot` 212), `formal-ct` 151,
+  `formal` 89, elaboration 90 and lint 43. About 60 % of the top level's
+  simulation time is engine code, which costs the same on an idle engine as
+  on a busy one, so only fewer simulated cycles cut it further.
 - After the testbench changes of this tree (batched opcode tests, the ECDH
   off-curve case), the long tests `curves`, `sign_curves`, `rsa_short`,
   `fault_rsa` and `fault_x25519` of `test-top-long` were not run.
