@@ -110,7 +110,8 @@ Each requirement's target is measured in CI by the following targets:
 | zero spread and one AXI request sequence per secret operation at the ports | `test-top-one-engine` (ctime, ct_rsa_sign); the other operations in `test-top-long` |
 | P-256 sign within 60,000 cycles, verify within 120,000, one engine | `test-engine-sign`, `test-engine-ec` |
 | RSA-2048 CRT sign within 200,000 cycles | `test-engine-rsa` (case `rsa_sign_2048_budget`) |
-| four engines at least 3.6 times one engine on P-256 signs | `test-top-scaling` |
+| four engines at least 3.6 times one engine on P-256 signs | `test-top-one-engine` | the same testbench on the one-engine build: constant time of P-256 sign and RSA-2048 CRT sign (`ctime`, `ct_rsa_sign`), `fault_ec` and `key_access` |
+| `test-top-scaling` |
 | `flr_done` within 2,000 cycles of `flr_req` | `test-top` (flr_all_vfs, flr_stagger, flr_meet, reset_alone, flr and keyslot; every `flr_done` is checked by the testbench's reset model) |
 
 The full sweeps and long runs are in `make regress`, outside CI. It runs
@@ -118,7 +119,7 @@ the targets below with `make -k` and ends with the same summary line.
 
 | target | what it runs beyond CI |
 |---|---|
-| `test-top-long` | constant-time sweeps over 64 random keys and every edge value, including P-384, P-521, RSA-3072 and RSA-4096, FLR and tamper at every stage of a job, scaling with two signs per queue and beside RSA-4096 jobs, sign, verify, ECDH and key generation at P-384 and P-521, RSA signs with short moduli |
+| `test-top-long` | constant-time sweeps over 64 random keys and every edge value, including P-384, P-521, RSA-3072 and RSA-4096, FLR and tamper at every stage of a job, scaling with two signs per queue and beside RSA-4096 jobs, sign, verify, ECDH and key generation at P-384 and P-521, RSA signs with short moduli, `fault_x25519` and `fault_rsa`, every X25519 case (`x25519_all`), and `random`, `cross_page` and `long_beside` at their full counts |
 | `test-engine-ec-sweep` | 64 random keys per program at P-256, P-384 and P-521 |
 | `test-engine-ec-p384` | every edge value and one random key per program at P-384 |
 | `test-engine-ec-p521` | the edge values and one random key per program at P-521 |
@@ -126,8 +127,10 @@ the targets below with `make -k` and ends with the same summary line.
 | `test-engine-x25519-sweep` | every directed case and 64 random keys |
 | `test-engine-rsa-edges` | the edge values at 3,072 bits as well as 2,048 |
 | `test-engine-rsa-long` | 64 random keys at 2,048, 3,072 and 4,096 bits |
-| `test-engine-rsa-4096` | one RSA-4096 CRT sign |
+| `test-engine-rsa-4096` | RSA-4096 key load, public jobs, refused keys and one CRT sign |
 | `test-ucode-model-rsa-full` | the RSA programs on Python integers with the edge keys at every size |
+| `test-ucode-model-p521` | the NIST programs on Python integers at P-521 |
+| `test-ct-pair-full` | six pairs of engines compared each cycle |
 
 The four-engine `msl_pke` testbench is built once, in `build/top`, for
 `test-top`, `test-top-scaling`, `test-pke-smoke` and `test-top-long`. The
@@ -250,17 +253,18 @@ only `flr_stages` and `tamper_stages` were run on this tree.
 
 | target | what it runs |
 |---|---|
-| `test-top` | class-based testbench of `msl_pke` with the reference model and scoreboard: registers, decode statuses, rings and phase, DESC_ERROR, completion-write errors, disable and rebind, FLR, reset in mid-traffic, backpressure, key slots, P-256 sign, constant time, random traffic, and one test per feature of the other opcodes (RSA public and CRT sign through KEY_LOAD, ECDSA verify with its corner cases, ECDH, key generation, X25519, key access across key types, range-check refusals at every curve). Reset sets: all 63 VFs reset in one cycle with jobs in every stage, staggered and repeated FLRs, an FLR beside a falling enable, a PF FLR behind a VF set, FLR and tamper in one cycle, each kind of reset alone followed by an access in its first cycle. Fault checks: a bit flipped in the operand RAM before the on-curve check ends FAULT with no result bytes (`fault_ec`; `fault_x25519` and `fault_rsa` in `test-top-long`). Every W beat is searched for 8 bytes of any secret the testbench has seen, and undefined opcodes and sizes end INVALID_OPCODE or INVALID_SIZE |
+| `test-top` | class-based testbench of `msl_pke` with the reference model and scoreboard: registers, decode statuses, rings and phase, DESC_ERROR, completion-write errors, disable and rebind, FLR, reset in mid-traffic, backpressure, key slots, P-256 sign, random traffic, and one test per feature of the other opcodes (RSA public and CRT sign through KEY_LOAD, ECDSA verify with its corner cases, ECDH, key generation, X25519, range-check refusals at every curve). Reset sets: all 63 VFs reset in one cycle with jobs in every stage, staggered and repeated FLRs, an FLR beside a falling enable, a PF FLR behind a VF set, FLR and tamper in one cycle, each kind of reset alone followed by an access in its first cycle. Fault checks: a bit flipped in the operand RAM before the on-curve check ends FAULT with no result bytes (`fault_ec` in `test-top-one-engine`; `fault_x25519` and `fault_rsa` in `test-top-long`). Every W beat is searched for 8 bytes of any secret the testbench has seen, and undefined opcodes and sizes end INVALID_OPCODE or INVALID_SIZE |
+| `test-top-one-engine` | the same testbench on the one-engine build: constant time of P-256 sign and RSA-2048 CRT sign (`ctime`, `ct_rsa_sign`), `fault_ec` and `key_access` |
 | `test-top-scaling` | the testbench's scaling test on the `test-top` build and on a one-engine build: 16 P-256 signs from 16 queues on 4 functions, every signature checked, and the ratio of the two sign rates against 3.6 |
 | `test-top-long` (`make regress`) | the same testbench: four-engine scaling against a one-engine build, FLR and tamper at every stage of a job, sign, verify, ECDH and key generation at P-384 and P-521, RSA-3072 and RSA-4096, and the constant-time sweeps over 64 random keys and every edge value |
 | `test-pke-smoke` | the testbench's smoke test (one job of each kind, READY after reset) on the `test-top` build |
 | `test-rot` | `msl_pke_rot` with a model: fuse loading with read errors and bad keys, sign with inline and fuse keys, window and doorbell writes during a job, irq, tamper in mid-job and mid-load, first access after reset |
-| `test-engine-sign`, `test-engine-sign-sweep` (`make regress`) | one engine through its staging port, P-256 sign against OpenSSL over 4 random keys (64 in the sweep), the edge values and aborts |
-| `test-ct-pair` | two engines signing P-256 side by side on different keys and entropy, every control and handshake signal compared each cycle by a concurrent assertion |
+| `test-engine-sign`, `test-engine-sign-sweep` (`make regress`) | one engine through its staging port, P-256 sign against OpenSSL over one random key (64 in the sweep), the edge values and aborts |
+| `test-ct-pair`, `test-ct-pair-full` (`make regress`) | two engines signing P-256 side by side on different keys and entropy, every control and handshake signal compared each cycle by a concurrent assertion, over 3 pairs (6 in the full run) |
 | `test-engine-ec`, `test-engine-ec-p521` and `test-engine-ec-sweep` (`make regress`) | ECDSA verify, key generation, ECDH, KEY_LOAD and the P-384 and P-521 signs at the engine ports against OpenSSL: edge scalars, verify corner cases (the point at infinity, Q = -G, the crafted (r + n) signature), one or 64 random keys per program, and the on-curve fault check (a bit of the point flipped in the operand RAM ends FAULT at the program's fixed length) for P-256 sign, ECDH and key generation and P-384 key generation. The X25519 and RSA benches fault the ladder relation and the verify-after-sign the same way |
 | `test-engine-x25519`, `test-engine-x25519-sweep` (`make regress`) | X25519 at the engine ports against OpenSSL: RFC 7748 vectors, u of p and above, low-order and twist points with blinding words of zero and all-ones, clamp edges, and 64 random keys |
-| `test-engine-rsa`, `test-engine-rsa-4096` and `test-engine-rsa-long` (`make regress`) | RSA key load, public and CRT sign at the engine ports against OpenSSL `BN_mod_exp`: one key per size and the edge values with refused keys at every size, one RSA-4096 sign, and 64 keys per size |
-| `test-seq`, `test-ucode-model`, `test-ucode-model-nist`, `test-ucode-model-rsa`, `test-ucode-model-x25519` | sequencer hazards, aborts and the fault check on the real units; every program's microcode on Python integers |
+| `test-engine-rsa`, `test-engine-rsa-4096` and `test-engine-rsa-long` (`make regress`) | RSA key load, public and CRT sign at the engine ports against OpenSSL `BN_mod_exp`: one key per size and the edge values with refused keys at 2,048 and 3,072 bits, the RSA-4096 jobs and one RSA-4096 sign in `test-engine-rsa-4096`, and 64 keys per size |
+| `test-seq`, `test-ucode-model`, `test-ucode-model-nist`, `test-ucode-model-rsa`, `test-ucode-model-x25519`, `test-ucode-model-p521` and `test-ucode-model-rsa-full` (`make regress`) | sequencer hazards, aborts and the fault check on the real units; every program's microcode on Python integers |
 | `test-mmul`, `test-mmul-w16` | the multiplier against OpenSSL BN at 256 to 4,096 bits, and at 16-bit words with two lanes: chains, two interleaved 1,024-bit chains, bypass, aborts in every slot state, storage cleared after done and abort, and the bound cases (moduli with the top word all ones or only the top bit set, every pair of 0, 1 and 2N - 1, dependent squarings from 2N - 1, with at least one streamed start taking a guard word of one), each result below 2N, an abort in each cycle from L to L+12 of a dependent start with every data register read after the clear, a dependent start beside an independent product, and the chain figures of the multiplier note |
 | `test-mmul-bound` | the multiplier with four small slots of four words and no large slot at 16-bit words, the configuration whose row-range wrap broke results below 2N |
 | `test-addsub`, `test-addsub-w16`, `test-scalar`, `test-scalar-w16`, `test-opram` | the datapath units against Python integers, and no residue of a job in the add/subtract and scalar units after the clear at its end and after an abort placed where an FLR or a tamper meets it |
@@ -301,24 +305,25 @@ the counts of killed, proved, waived, surviving and unbuilt rows.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| P-256 ECDSA sign, dispatch to done, one engine | at most 60,000 cycles, zero spread | 50,000 cycles, spread 0 over 20 jobs (4 random keys, the edge values and the aborts); 77 jobs with 64 random keys in the same bench's run on the previous tree | `test-engine-sign` |
-| P-256 signatures checked by Python `cryptography` | every signature | 16 of 16 | `test-engine-sign` |
+| P-256 ECDSA sign, dispatch to done, one engine | at most 60,000 cycles, zero spread | 50,000 cycles, spread 0 over 17 jobs (one random key, the edge values and the aborts); 77 jobs with 64 random keys in `test-engine-sign-sweep` on an earlier tree | `test-engine-sign` |
+| P-256 signatures checked by Python `cryptography` | every signature | 13 of 13 | `test-engine-sign` |
 | P-256 sign program, end of work before padding | none | 41,915 cycles | `test-seq` |
-| P-256 ECDSA verify, start to done, one engine | at most 120,000 cycles | 78,000 cycles, spread 0 over 16 jobs (end of work 71,982) | `test-engine-ec` |
-| P-256 key generation and ECDH, start to done | zero spread | 44,000 and 86,000 cycles, spread 0 over 11 and 15 jobs | `test-engine-ec` |
-| P-384 sign, verify, key generation and ECDH, start to done | zero spread | 260,000, 200,000, 190,000 and 190,000 cycles, spread 0 over 2, 3, 3 and 2 jobs | `test-engine-ec` |
-| P-521 sign, verify, key generation and ECDH, start to done | zero spread | 600,000, 900,000, 530,000 and 530,000 cycles, spread 0 | `test-engine-ec` |
+| P-256 ECDSA verify, start to done, one engine | at most 120,000 cycles | 78,000 cycles, spread 0 over 16 jobs (end of work 70,173) | `test-engine-ec` |
+| P-256 key generation and ECDH, start to done | zero spread | 44,000 and 86,000 cycles, spread 0 over 10 and 14 jobs | `test-engine-ec` |
+| P-384 sign, verify, key generation and ECDH, start to done | zero spread | 260,000, 200,000, 190,000 and 190,000 cycles, spread 0 over 2, 3, 2 and 2 jobs | `test-engine-ec` |
+| P-521 sign, verify, key generation and ECDH, start to done | zero spread | 600,000, 900,000, 530,000 and 530,000 cycles, spread 0, on an earlier tree | `test-engine-ec-p521` |
 | P-256 verify, key generation and ECDH over 64 random keys | zero spread | spread 0 over 142, 72 and 76 jobs | `test-engine-ec-sweep ENGINE_EC_SWEEP_SIZES=p256` |
 | P-384 sign, verify, key generation and ECDH over 64 random keys and the edge values | zero spread | 260,000, 200,000, 190,000 and 190,000 cycles, spread 0 over 73, 142, 72 and 76 jobs, on the tree before the multiplier's RAM rows | `test-engine-ec-sweep ENGINE_EC_SWEEP_SIZES=p384` |
-| X25519, start to done, one engine | zero spread | 115,000 cycles, spread 0 over 14 jobs (end of work 110,274) | `test-engine-x25519` |
+| X25519, start to done, one engine | zero spread | 115,000 cycles, spread 0 over 13 jobs (end of work 108,763) | `test-engine-x25519` |
 | X25519 over 64 random keys and the edge values | zero spread | 115,000 cycles, spread 0 over 103 jobs | `test-engine-x25519-sweep` |
-| P-256 sign at the ports, first operand read to first result write | at most 60,000 cycles, zero spread | 50,033 cycles, spread 0 over the 8 edge keys and 2 random keys | `test-top` (ctime) |
-| AXI request sequence of a P-256 sign over keys | identical | identical | `test-top` (ctime) |
-| Other secret operations at the ports, first operand read to first result write, 2 random keys and the short edge set in CI | zero spread, identical AXI request sequences | P-384 sign 260,039 (2 jobs), P-256 ECDH 86,032 (4), P-256 keygen 44,024 (4), X25519 115,028 (4), RSA-2048 public 18,785 (6), each with one request sequence | `test-top` (ct_sign_p384, ct_ecdh, ct_keygen, ct_x25519, ct_rsa_public) |
+| P-256 sign at the ports, first operand read to first result write | at most 60,000 cycles, zero spread | 50,033 cycles (50,246 doorbell to completion), spread 0 over 6 jobs (the keys 1 and n - 1, the nonces 1 and n - 1, 2 random keys) | `test-top-one-engine` (ctime) |
+| AXI request sequence of a P-256 sign over keys | identical | identical | `test-top-one-engine` (ctime) |
+| Other secret operations at the ports, first operand read to first result write, 2 random keys and the short edge set | zero spread, identical AXI request sequences | P-384 sign 260,039 (2 jobs), P-256 ECDH 86,032 (4), P-256 keygen 44,024 (4), X25519 115,028 (4), RSA-2048 public 18,785 (6), each with one request sequence, on an earlier tree where these ran in `test-top`; not run on this tree | `test-top-long` (ct_sign_p384, ct_ecdh, ct_keygen, ct_x25519, ct_rsa_public) |
 | The same over 64 random keys and every edge value | zero spread, identical AXI request sequences | RSA-2048 public 18,785 over 68 jobs and P-256 keygen 44,024 over 70 jobs; the other sweeps have not been run | `test-top-long` (ct_rsa_public, ct_keygen) |
-| Control and handshakes of two engines signing different keys | equal every cycle | equal over 6 pairs (random keys, d = 1, n - 1, n - 2, all-ones and all-zero entropy) | `test-ct-pair` |
+| Control and handshakes of two engines signing different keys | equal every cycle | equal over 3 pairs (the short set); 6 pairs (random keys, d = 1, n - 1, n - 2, all-ones and all-zero entropy) in `test-ct-pair-full` on an earlier tree | `test-ct-pair` |
 | P-256 sign, root-of-trust build, dispatch to done | same as the DPU build | 50,000 cycles, spread 0 over 9 runs | `test-rot` |
-| Four engines over one, P-256 signs from 16 queues on 4 functions | at least 3.6 | 4.00: 80.00 and 20.00 signs per million cycles, every signature checked | `test-top-scaling` (one sign per queue); `test-top-long` (scaling, two per queue, engines busy over the whole window) on an earlier tree |
+| Four engines over one, P-256 signs from 16 queues on 4 functions | at least 3.6 | 4.000: 80.00 and 20.00 signs per million cycles over completions 3 to 7 (12 signs on four engines, 8 on one), engines busy 1.000 and 0.999 of the window, every signature checked | `test-top-one-engine` | the same testbench on the one-engine build: constant time of P-256 sign and RSA-2048 CRT sign (`ctime`, `ct_rsa_sign`), `fault_ec` and `key_access` |
+| `test-top-scaling` |
 | P-256 signs beside 8 RSA_PUBLIC 4096 jobs rung ahead of them on four more queues, 4 engines | none | 80.00 signs per million cycles and engines busy over the whole window, every result and signature checked; the long jobs ran first on all four engines, so the window hardly overlaps them | `test-top-long` (scaling_mixed) |
 | Jobs per million cycles with model engines of 6,600 cycles, 4 and 1 engines | none | 603 and 151 (ratio 3.99) | `test-dispatch`, `test-dispatch-one-engine` |
 | `flr_done` after `flr_req`, all 63 VFs reset in one cycle with jobs in staging, run, unload, completion write and descriptor read, memory slow behind every unit, PF jobs completing | within 2,000 cycles | 712 cycles, longest set 711 | `test-top` (flr_all_vfs) |
@@ -327,13 +332,13 @@ the counts of killed, proved, waived, surviving and unbuilt rows.
 | `flr_done` after `flr_req`, FLR and tamper at every stage of a job | within 2,000 cycles | 801 cycles worst over 19 stages (two functions at once, slow memory behind every unit), 224 CPU-seconds; `tamper_stages` passes (75 CPU-seconds) | `test-top-long` (flr_stages, tamper_stages) |
 | Dispatcher acknowledgement of a reset set: functions 3 and 5 with jobs running and staged on two engines and queued; a PF FLR with every engine running, the other contexts staged or staging, one unload and two queued jobs, voided reads and write data held 600 cycles by the memory | at most 1,000 cycles | 134; 741 | `test-dispatch` |
 | Dispatcher acknowledgement of one function, worst over running, staged and queued jobs; unloading with write data held 1,000 cycles | at most 1,000 cycles | 389; 1,142 | `test-dispatch` |
-| RSA-2048 CRT sign, start to done, one engine | at most 200,000 cycles, zero spread | 196,500 cycles (end of work 195,905), spread 0 over 10 jobs | `test-engine-rsa` |
-| RSA-2048 CRT sign at the ports, key from a slot loaded by RSA KEY_LOAD | zero spread, identical AXI request sequences | 196,553 cycles first operand read to first result write, 196,824 doorbell to completion, spread 0 over 2 jobs, one AXI request sequence | `test-top` (ct_rsa_sign) |
-| RSA-3072 CRT sign, start to done | zero spread | 816,500 cycles, spread 0 | `test-engine-rsa` |
+| RSA-2048 CRT sign, start to done, one engine | at most 200,000 cycles, zero spread | 196,500 cycles, spread 0 over 8 jobs | `test-engine-rsa` |
+| RSA-2048 CRT sign at the ports, key from a slot loaded by RSA KEY_LOAD | zero spread, identical AXI request sequences | 196,553 cycles first operand read to first result write, 196,824 doorbell to completion, spread 0 over 2 jobs, one AXI request sequence | `test-top-one-engine` (ct_rsa_sign) |
+| RSA-3072 CRT sign, start to done | zero spread | 816,500 cycles (one job in CI) | `test-engine-rsa` |
 | RSA KEY_LOAD, public and CRT sign over 64 random keys at 2,048, 3,072 and 4,096 bits | zero spread | 9,000 / 18,700 / 218,000, 15,000 / 38,800 / 816,500 and 24,500 / 67,600 / 1,577,500 cycles, spread 0 over 64 jobs each, 192 signatures checked by Python, on the tree before the multiplier's RAM rows | `test-engine-rsa-long` |
 | RSA-4096 CRT sign, start to done | zero spread | 1,577,500 cycles (one job) | `test-engine-rsa-4096` |
-| RSA public at 2,048, 3,072 and 4,096 bits, start to done | zero spread | 18,700, 38,800 and 67,600 cycles, spread 0 | `test-engine-rsa` |
-| RSA KEY_LOAD at 2,048, 3,072 and 4,096 bits, start to done | zero spread | 9,000, 15,000 and 24,500 cycles, spread 0, five refused keys per size | `test-engine-rsa` |
+| RSA public at 2,048, 3,072 and 4,096 bits, start to done | zero spread | 18,700 and 38,800 cycles, spread 0 over 5 and 2 jobs; 67,600 over 3 jobs | `test-engine-rsa`; `test-engine-rsa-4096` for 4,096 bits |
+| RSA KEY_LOAD at 2,048, 3,072 and 4,096 bits, start to done | zero spread | 9,000 and 15,000 cycles, spread 0, five refused keys per size; 24,500 at 4,096 bits | `test-engine-rsa`; `test-engine-rsa-4096` for 4,096 bits |
 | Multiplier issue interval, independent 256-bit products | 4 cycles | 4.00 | `test-mmul` |
 | Multiplier issue interval, independent 1,024-bit products | 64 cycles | 64.00 | `test-mmul` |
 | Multiplier quotient loop | at most 7 cycles | 7 | `test-mmul` |
