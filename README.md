@@ -703,9 +703,13 @@ Each line is a failing test, a missed target or a feature not built yet.
   `formal` 89, elaboration 90 and lint 43. About 60 % of the top level's
   simulation time is engine code, which costs the same on an idle engine as
   on a busy one, so only fewer simulated cycles cut it further.
-- After the testbench changes of this tree (batched opcode tests, the ECDH
-  off-curve case), the long tests `curves`, `sign_curves`, `rsa_short`,
-  `fault_rsa` and `fault_x25519` of `test-top-long` were not run.
+- `test-top-long` has not been run as a whole on this tree. Its `random`,
+  `cross_page` and `long_beside` at full counts were run on their own and
+  pass with the figures of the earlier tree. `curves`, `sign_curves`,
+  `rsa_short`, `fault_rsa`, `fault_x25519`, `x25519_all`, the constant-time
+  sweeps and the mixed traffic with RSA-2048 and RSA-4096 signs rung
+  between the P-256 signs were not run. Nor were `test-engine-ec-sweep`,
+  `test-engine-ec-p384` and `test-engine-ec-p521`.
 - The testbench's READY figure counts from the previous reset release, so it
   overstates the time by about 9 cycles.
 - `make elab` checks each module netlist on its own, so combinational loops
