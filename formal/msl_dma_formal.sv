@@ -127,41 +127,21 @@ module msl_dma_formal
   );
 
   // RESET BUS
-  logic  reset_valid_prev;
-  logic  reset_acked;
-  logic  [NUM_FUNCS-1:0] reset_funcs_prev;
-  logic  [NUM_FUNCS-1:0] reset_flrs_prev;
-  logic                  reset_all_prev;
 
-  always_ff @(posedge clk) begin
-    reset_valid_prev <= rst_n && reset_valid;
-    reset_funcs_prev <= reset_funcs;
-    reset_flrs_prev  <= reset_flrs;
-    reset_all_prev   <= reset_all;
-    if (!rst_n || !reset_valid) reset_acked <= 1'b0;
-    else if (fnrst.ack) reset_acked <= 1'b1;
-  end
-
-  assign fnrst.valid = reset_valid;
-  assign fnrst.funcs = reset_funcs;
-  assign fnrst.flr   = reset_flrs;
-  assign fnrst.all   = reset_all;
+  msl_fnrst_formal u_reset_bus (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .reset_valid(reset_valid),
+      .reset_funcs(reset_funcs),
+      .reset_flrs (reset_flrs),
+      .reset_all  (reset_all),
+      .reset_start(),
+      .fnrst      (fnrst)
+  );
 
   function automatic logic reset_hits(input func_t func);
     return reset_valid && reset_funcs[func];
   endfunction
-
-  always_comb begin
-    if (!rst_n) assume (!reset_valid);
-    if (reset_valid_prev && !reset_acked) assume (reset_valid);
-    if (reset_valid_prev && reset_valid) begin
-      assume (reset_funcs == reset_funcs_prev);
-      assume (reset_flrs == reset_flrs_prev);
-      assume (reset_all == reset_all_prev);
-    end
-    if (reset_all) assume ((reset_funcs == '1) && (reset_flrs == '1));
-    assume ((reset_flrs & ~reset_funcs) == '0);
-  end
 
   // CLIENT REQUESTS
   // Data words are zero because no property looks at them. Requests are held until taken.

@@ -15,15 +15,16 @@ FORMAL_KEYSTORE_SIZES := NUM_FUNCS=2 FUNC_BITS=1 NUM_SLOTS=2 SLOT_BITS=1
 FORMAL_DISPATCH_SIZES := NUM_FUNCS=2 FUNC_BITS=1 NUM_QUEUES=2 QUEUE_BITS=1 NUM_JOBS=4 JOB_BITS=2 \
                          NUM_SLOTS=2 SLOT_BITS=1
 
-FORMAL_QM_RTL := rtl/if/msl_fnrst_if.sv rtl/if/msl_qcfg_if.sv rtl/if/msl_dma_rd_if.sv rtl/if/msl_dma_wr_if.sv \
+FORMAL_QM_RTL := rtl/if/msl_fnrst_if.sv formal/msl_fnrst_formal.sv rtl/if/msl_qcfg_if.sv rtl/if/msl_dma_rd_if.sv rtl/if/msl_dma_wr_if.sv \
                  rtl/if/msl_job_if.sv rtl/lib/msl_fifo.sv \
                  $(filter rtl/host/msl_qm%,$(shell cat rtl/host/regs_qm.f)) formal/msl_qm_formal.sv
-FORMAL_DMA_RTL := rtl/if/msl_fnrst_if.sv rtl/if/msl_dma_rd_if.sv rtl/if/msl_dma_wr_if.sv rtl/lib/msl_fifo.sv \
+FORMAL_DMA_RTL := rtl/if/msl_fnrst_if.sv formal/msl_fnrst_formal.sv rtl/if/msl_dma_rd_if.sv rtl/if/msl_dma_wr_if.sv rtl/lib/msl_fifo.sv \
                   $(filter rtl/host/msl_dma%,$(shell cat rtl/host/dma.f)) formal/msl_dma_formal.sv
-FORMAL_KEYSTORE_RTL := rtl/if/msl_fnrst_if.sv rtl/if/msl_key_if.sv rtl/host/msl_keystore.sv \
+FORMAL_KEYSTORE_RTL := rtl/if/msl_fnrst_if.sv formal/msl_fnrst_formal.sv rtl/if/msl_key_if.sv rtl/host/msl_keystore.sv \
                        formal/msl_keystore_formal.sv
 FORMAL_DISPATCH_RTL := rtl/pkg/msl_curve_pkg.sv rtl/pkg/msl_ucode_pkg.sv $(filter rtl/if/%,$(shell cat rtl/common.f)) \
-                       $(filter rtl/host/msl_dispatch%,$(shell cat rtl/host/dispatch.f)) formal/msl_dispatch_formal.sv
+                       $(filter rtl/host/msl_dispatch%,$(shell cat rtl/host/dispatch.f)) formal/msl_fnrst_formal.sv \
+                       formal/msl_dispatch_formal.sv
 
 .PHONY: formal formal-long formal-setup formal-qm formal-qm-deep formal-dma formal-qm-prove formal-dma-prove \
         formal-keystore formal-keystore-deep formal-dispatch formal-dispatch-deep formal-keystore-prove
