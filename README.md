@@ -188,7 +188,10 @@ KEY_LOAD and CRT sign at 2,048 bits (with the 2,047-bit modulus where p < q,
 refused keys and the verify-after-sign fault) and the range-check refusals
 at every curve against the reference model and OpenSSL; P-384, P-521,
 RSA-3072 and RSA-4096 jobs run there in `test-top-long`. Of that target
-only `flr_stages` and `tamper_stages` were run on this tree.
+`curves`, `sign_curves`, `rsa_short`, `fault_rsa`, `fault_x25519`,
+`x25519_all`, `random`, `cross_page`, `long_beside`, `flr_stages` and
+`tamper_stages` were run on this tree, one at a time or in small sets, and
+pass.
 
 - Registers: 64 pages of 4 KiB, queue blocks live in the bound function's
   page, PF-only binding, weights, caps and key-slot commands, the accept and
@@ -356,6 +359,7 @@ the counts of killed, proved, waived, surviving and unbuilt rows.
 | READY after reset | at most 1,024 cycles | 399, counted from the previous reset release (about 9 cycles early) | `test-pke-smoke` |
 | Reads and writes outstanding on AXI | 16 and 8 | 16 and 8 | `test-dma` |
 | `make ci` on 8 cores, from a clean clone | at most 90 CPU-minutes (user plus system), aim 30 minutes | 77 CPU-minutes (4,450 s user, 191 s system) and 14 minutes of wall time (859 s), clean clone, empty HOME, nothing else running but a paused layout run; 3,435 verdicts passed, 5 failed (the 5 listed known failures) | `.ci/run` |
+| `make ci` pinned to two cores (`taskset -c 0,1`), from a clean clone | at most 90 CPU-minutes, within 120 minutes of wall time | 93 CPU-minutes (5,403 s user, 178 s system) and 47 minutes of wall time (2,805 s), with a routing run of 15 GB and a long simulation on the other six cores; 3,435 passed, 5 failed (the 5 listed known failures). The same top-level tests took 1.4 to 1.6 times the CPU of the 8-core run, so the excess is taken to come from the shared memory, not from the core count | `.ci/run` |
 
 The P-256 sign program is padded to a fixed 50,000 cycles, so the count
 cannot depend on when the work ends. The blinded scalar is split into three
@@ -693,7 +697,9 @@ Each line is a failing test, a missed target or a feature not built yet.
   proof takes about 110 CPU-seconds, more than its bench would.
 - `make ci` is within its budget of 90 CPU-minutes on 8 cores (77 CPU-minutes,
   table above) with about 14 % to spare, on a machine that ran nothing else
-  but a paused layout run. Load on the machine raises the CPU time: the same
+  but a paused layout run. Pinned to two cores beside a routing run and a
+  long simulation it took 93 CPU-minutes, over the budget, in 47 minutes of
+  wall time. A two-core run on a quiet machine has not been made. Load on the machine raises the CPU time: the same
   tree before its last three changes took 97 CPU-minutes beside three other
   builds and a routing run. By part, in CPU-seconds: the top level 1,812
   (`test-top` 909, the four-engine build 353, the one-engine build 232,
@@ -703,13 +709,14 @@ Each line is a failing test, a missed target or a feature not built yet.
   `formal` 89, elaboration 90 and lint 43. About 60 % of the top level's
   simulation time is engine code, which costs the same on an idle engine as
   on a busy one, so only fewer simulated cycles cut it further.
-- `test-top-long` has not been run as a whole on this tree. Its `random`,
-  `cross_page` and `long_beside` at full counts were run on their own and
-  pass with the figures of the earlier tree. `curves`, `sign_curves`,
-  `rsa_short`, `fault_rsa`, `fault_x25519`, `x25519_all`, the constant-time
-  sweeps and the mixed traffic with RSA-2048 and RSA-4096 signs rung
-  between the P-256 signs were not run. Nor were `test-engine-ec-sweep`,
-  `test-engine-ec-p384` and `test-engine-ec-p521`.
+- `test-top-long` has not been run as a whole on this tree. Of its tests,
+  `curves`, `sign_curves`, `rsa_short`, `fault_rsa`, `fault_x25519` and
+  `x25519_all` passed in one run (5,582 CPU-seconds), and `random`,
+  `cross_page` and `long_beside` at full counts passed on their own with the
+  figures of the earlier tree. The constant-time sweeps, `scaling`,
+  `scaling_mixed` and the mixed traffic with RSA-2048 and RSA-4096 signs
+  rung between the P-256 signs were not run. Nor were
+  `test-engine-ec-sweep`, `test-engine-ec-p384` and `test-engine-ec-p521`.
 - The testbench's READY figure counts from the previous reset release, so it
   overstates the time by about 9 cycles.
 - `make elab` checks each module netlist on its own, so combinational loops
