@@ -359,7 +359,7 @@ the counts of killed, proved, waived, surviving and unbuilt rows.
 | READY after reset | at most 1,024 cycles | 399, counted from the previous reset release (about 9 cycles early) | `test-pke-smoke` |
 | Reads and writes outstanding on AXI | 16 and 8 | 16 and 8 | `test-dma` |
 | `make ci` on 8 cores, from a clean clone | at most 90 CPU-minutes (user plus system), aim 30 minutes | 77 CPU-minutes (4,450 s user, 191 s system) and 14 minutes of wall time (859 s), clean clone, empty HOME, nothing else running but a paused layout run; 3,435 verdicts passed, 5 failed (the 5 listed known failures) | `.ci/run` |
-| `make ci` pinned to two cores (`taskset -c 0,1`), from a clean clone | at most 90 CPU-minutes, within 120 minutes of wall time | 93 CPU-minutes (5,403 s user, 178 s system) and 47 minutes of wall time (2,805 s), with a routing run of 15 GB and a long simulation on the other six cores; 3,435 passed, 5 failed (the 5 listed known failures). The same top-level tests took 1.4 to 1.6 times the CPU of the 8-core run, so the excess is taken to come from the shared memory, not from the core count | `.ci/run` |
+| `make ci` pinned to two cores (`taskset -c 0,1`), from a clean clone | at most 90 CPU-minutes, within 120 minutes of wall time | 71 CPU-minutes (4,083 s user, 152 s system) and 36 minutes of wall time (2,136 s), with a paused layout run the only other work; 3,435 passed, 5 failed (the 5 listed known failures). A run pinned the same way beside a 15 GB routing run and a long simulation on the other six cores took 93 CPU-minutes and 47 minutes, its top-level tests 1.4 to 1.6 times the CPU of the quiet runs | `.ci/run` |
 
 The P-256 sign program is padded to a fixed 50,000 cycles, so the count
 cannot depend on when the work ends. The blinded scalar is split into three
@@ -697,9 +697,10 @@ Each line is a failing test, a missed target or a feature not built yet.
   proof takes about 110 CPU-seconds, more than its bench would.
 - `make ci` is within its budget of 90 CPU-minutes on 8 cores (77 CPU-minutes,
   table above) with about 14 % to spare, on a machine that ran nothing else
-  but a paused layout run. Pinned to two cores beside a routing run and a
-  long simulation it took 93 CPU-minutes, over the budget, in 47 minutes of
-  wall time. A two-core run on a quiet machine has not been made. Load on the machine raises the CPU time: the same
+  but a paused layout run. Pinned to two cores it took 71 CPU-minutes and
+  36 minutes of wall time. Beside a routing run and a long simulation on the
+  other cores the same two-core run took 93 CPU-minutes, over the budget, in
+  47 minutes. Load on the machine raises the CPU time: the same
   tree before its last three changes took 97 CPU-minutes beside three other
   builds and a routing run. By part, in CPU-seconds: the top level 1,812
   (`test-top` 909, the four-engine build 353, the one-engine build 232,
