@@ -700,9 +700,9 @@ Each line is a failing test, a missed target or a feature not built yet.
   but a paused layout run. Pinned to two cores it took 71 CPU-minutes and
   36 minutes of wall time. Beside a routing run and a long simulation on the
   other cores the same two-core run took 93 CPU-minutes, over the budget, in
-  47 minutes. Load on the machine raises the CPU time: the same
+  47 minutes. Load on the machine raises the CPU time. The same
   tree before its last three changes took 97 CPU-minutes beside three other
-  builds and a routing run. By part, in CPU-seconds: the top level 1,812
+  builds and a routing run. By part in the 8-core run, in CPU-seconds: the top level 1,812
   (`test-top` 909, the four-engine build 353, the one-engine build 232,
   `test-top-one-engine` 186, `test-top-scaling` 131), the engine side 1,203
   (`test-engine-ec` 254, `engine-bench` 142, `test-engine-rsa` 135), the 31
