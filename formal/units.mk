@@ -63,13 +63,14 @@ formal-dma: formal-setup
 
 # Each bound is followed by a cover run of the same depth that must reach a copy, a zeroization end
 # or a job end, so a bound too short to see them fails
+FORMAL_UNIT_BOUND_AND_COVER = status=0; $(call FORMAL_UNIT_RUN,$(1),$(2),$(3),$(4),$(5)) || status=1; \
+  $(call FORMAL_UNIT_RUN,$(1),$(2),cover,$(4),$(5)) || status=1; exit $$status
+
 formal-keystore: formal-setup
-	@status=0; $(call FORMAL_UNIT_RUN,keystore,keystore,bmc3,$(FORMAL_UNITS_LIMIT)) || status=1; \
-	  $(call FORMAL_UNIT_RUN,keystore,keystore,cover,$(FORMAL_UNITS_LIMIT)) || status=1; exit $$status
+	@$(call FORMAL_UNIT_BOUND_AND_COVER,keystore,keystore,bmc3,$(FORMAL_UNITS_LIMIT))
 
 formal-dispatch: formal-setup
-	@status=0; $(call FORMAL_UNIT_RUN,dispatch,dispatch,bmc,$(FORMAL_UNITS_LIMIT)) || status=1; \
-	  $(call FORMAL_UNIT_RUN,dispatch,dispatch,cover,$(FORMAL_UNITS_LIMIT)) || status=1; exit $$status
+	@$(call FORMAL_UNIT_BOUND_AND_COVER,dispatch,dispatch,bmc,$(FORMAL_UNITS_LIMIT))
 
 # The first completion write comes 23 cycles after reset, beyond the bound of the CI run
 formal-qm-deep: formal-setup
@@ -87,15 +88,11 @@ formal:
 
 # The first staging write beside a running program comes at cycle 14, beyond the CI bound
 formal-dispatch-deep: formal-setup
-	@status=0; $(call FORMAL_UNIT_RUN,dispatch,dispatch_deep,bmc,$(FORMAL_UNITS_LONG_LIMIT),-G RUNNING=1) || status=1; \
-	  $(call FORMAL_UNIT_RUN,dispatch,dispatch_deep,cover,$(FORMAL_UNITS_LONG_LIMIT),-G RUNNING=1) || status=1; \
-	  exit $$status
+	@$(call FORMAL_UNIT_BOUND_AND_COVER,dispatch,dispatch_deep,bmc,$(FORMAL_UNITS_LONG_LIMIT),-G RUNNING=1)
 
 # A zeroization of a loaded key ends at cycle 40, beyond the CI bound
 formal-keystore-deep: formal-setup
-	@status=0; $(call FORMAL_UNIT_RUN,keystore,keystore_deep,bmc3,$(FORMAL_UNITS_LONG_LIMIT),-G LOADED_KEY=1) || status=1; \
-	  $(call FORMAL_UNIT_RUN,keystore,keystore_deep,cover,$(FORMAL_UNITS_LONG_LIMIT),-G LOADED_KEY=1) || status=1; \
-	  exit $$status
+	@$(call FORMAL_UNIT_BOUND_AND_COVER,keystore,keystore_deep,bmc3,$(FORMAL_UNITS_LONG_LIMIT),-G LOADED_KEY=1)
 
 formal-keystore-prove: formal-setup
 	@$(call FORMAL_UNIT_RUN,keystore,keystore,prove,$(FORMAL_UNITS_LONG_LIMIT))
