@@ -25,6 +25,15 @@ There is one clock, ``clk`` (400 MHz target), and one synchronous active-low
 reset, ``rst_n``. Every input is sampled and every output is driven on the
 rising edge of ``clk``.
 
+Each port takes half of the 2.5 ns period, and the chip's logic on the other
+side gets the other half. The chip must present every input within 1,250 ps
+of the clock edge and hold it for at least 300 ps after the edge, which covers
+the clock tree's insertion delay that the block's flops see. The block
+presents every output within 1,250 ps of the edge, and the chip's path from an
+output to its flops must be at least 50 ps long. The same split holds between
+the block's own units, so a path through a unit boundary fits one period
+wherever the units are placed.
+
 .. list-table::
    :header-rows: 1
    :widths: 25 10 65

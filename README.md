@@ -110,8 +110,7 @@ Each requirement's target is measured in CI by the following targets:
 | zero spread and one AXI request sequence per secret operation at the ports | `test-top-one-engine` (ctime, ct_rsa_sign); the other operations in `test-top-long` |
 | P-256 sign within 60,000 cycles, verify within 120,000, one engine | `test-engine-sign`, `test-engine-ec` |
 | RSA-2048 CRT sign within 200,000 cycles | `test-engine-rsa` (case `rsa_sign_2048_budget`) |
-| four engines at least 3.6 times one engine on P-256 signs | `test-top-one-engine` | the same testbench on the one-engine build: constant time of P-256 sign and RSA-2048 CRT sign (`ctime`, `ct_rsa_sign`), `fault_ec` and `key_access` |
-| `test-top-scaling` |
+| four engines at least 3.6 times one engine on P-256 signs | `test-top-scaling` |
 | `flr_done` within 2,000 cycles of `flr_req` | `test-top` (flr_all_vfs, flr_stagger, flr_meet, reset_alone, flr and keyslot; every `flr_done` is checked by the testbench's reset model) |
 
 The full sweeps and long runs are in `make regress`, outside CI. It runs
@@ -325,8 +324,7 @@ the counts of killed, proved, waived, surviving and unbuilt rows.
 | The same over 64 random keys and every edge value | zero spread, identical AXI request sequences | RSA-2048 public 18,785 over 68 jobs and P-256 keygen 44,024 over 70 jobs; the other sweeps have not been run | `test-top-long` (ct_rsa_public, ct_keygen) |
 | Control and handshakes of two engines signing different keys | equal every cycle | equal over 3 pairs (the short set); 6 pairs (random keys, d = 1, n - 1, n - 2, all-ones and all-zero entropy) in `test-ct-pair-full` on an earlier tree | `test-ct-pair` |
 | P-256 sign, root-of-trust build, dispatch to done | same as the DPU build | 50,000 cycles, spread 0 over 9 runs | `test-rot` |
-| Four engines over one, P-256 signs from 16 queues on 4 functions | at least 3.6 | 4.000: 80.00 and 20.00 signs per million cycles over completions 3 to 7 (12 signs on four engines, 8 on one), engines busy 1.000 and 0.999 of the window, every signature checked | `test-top-one-engine` | the same testbench on the one-engine build: constant time of P-256 sign and RSA-2048 CRT sign (`ctime`, `ct_rsa_sign`), `fault_ec` and `key_access` |
-| `test-top-scaling` |
+| Four engines over one, P-256 signs from 16 queues on 4 functions | at least 3.6 | 4.000: 80.00 and 20.00 signs per million cycles over completions 3 to 7 (12 signs on four engines, 8 on one), engines busy 1.000 and 0.999 of the window, every signature checked | `test-top-scaling` |
 | P-256 signs beside 8 RSA_PUBLIC 4096 jobs rung ahead of them on four more queues, 4 engines | none | 80.00 signs per million cycles and engines busy over the whole window, every result and signature checked; the long jobs ran first on all four engines, so the window hardly overlaps them | `test-top-long` (scaling_mixed) |
 | Jobs per million cycles with model engines of 6,600 cycles, 4 and 1 engines | none | 603 and 151 (ratio 3.99) | `test-dispatch`, `test-dispatch-one-engine` |
 | `flr_done` after `flr_req`, all 63 VFs reset in one cycle with jobs in staging, run, unload, completion write and descriptor read, memory slow behind every unit, PF jobs completing | within 2,000 cycles | 712 cycles, longest set 711 | `test-top` (flr_all_vfs) |
