@@ -55,20 +55,47 @@ module msl_dma_rd
   } split_tag_t;
 
   // ARBITRATION
-  logic [NUM_PORTS-1:0] eligible;
-  logic [NUM_PORTS-1:0] discard;
-  logic [NUM_PORTS-1:0] grant;
-  logic                 last_grant;
-  logic [  NUM_IDS-1:0] id_full;
-  logic                 split_ready;
-  logic                 accept;
-  logic                 accept_port;
-  logic                 accept_keep;
+  logic         [NUM_PORTS-1:0] held;
+  addr_t                        held_addr   [NUM_PORTS];
+  field_bytes_t                 held_bytes  [NUM_PORTS];
+  func_t                        held_func   [NUM_PORTS];
+  axi_id_t                      held_id     [NUM_PORTS];
+  logic         [NUM_PORTS-1:0] held_raw;
+  logic         [NUM_PORTS-1:0] eligible;
+  logic         [NUM_PORTS-1:0] discard;
+  logic         [NUM_PORTS-1:0] grant;
+  logic                         last_grant;
+  logic         [  NUM_IDS-1:0] id_full;
+  logic                         split_ready;
+  logic                         accept;
+  logic                         accept_port;
+  logic                         accept_keep;
 
+  msl_dma_req_hold u_hold (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req_valid (req_valid),
+      .req_ready (req_ready),
+      .req_addr  (req_addr),
+      .req_bytes (req_bytes),
+      .req_func  (req_func),
+      .req_id    (req_id),
+      .req_raw   (req_raw),
+      .held      (held),
+      .held_addr (held_addr),
+      .held_bytes(held_bytes),
+      .held_func (held_func),
+      .held_id   (held_id),
+      .held_raw  (held_raw)
+  );
+
+  // Ready depends on flops and the reset bus only. The bus comes straight
+  // from flops in the register block, and the requests are taken from their
+  // copies, so no client input reaches ready in the same cycle.
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      discard[port]  = func_hit(kill_funcs, req_func[port]);
-      eligible[port] = req_valid[port] && (discard[port] || !id_full[req_id[port]]);
+      discard[port]  = func_hit(kill_funcs, held_func[port]);
+      eligible[port] = held[port] && (discard[port] || !id_full[held_id[port]]);
     end
     grant = '0;
     if (eligible[PORT_QM] && (!eligible[PORT_DISPATCH] || (last_grant == PORT_DISPATCH))) begin
@@ -79,7 +106,7 @@ module msl_dma_rd
     req_ready = split_ready ? grant : '0;
   end
 
-  assign accept = split_ready && (grant != '0);
+  assign accept = (req_valid & req_ready) != '0;
   assign accept_port = grant[PORT_DISPATCH];
   assign accept_keep = accept && !discard[accept_port];
 
@@ -104,17 +131,17 @@ module msl_dma_rd
   axi_id_t                 done_id       [NUM_PORTS];
 
   assign accept_layout = layout_of(
-      req_addr[accept_port][BEAT_BITS-1:0], req_bytes[accept_port], req_raw[accept_port]
+      held_addr[accept_port][BEAT_BITS-1:0], held_bytes[accept_port], held_raw[accept_port]
   );
 
   msl_dma_rd_track u_track (
       .clk        (clk),
       .rst_n      (rst_n),
       .push       (accept_keep),
-      .push_id    (req_id[accept_port]),
+      .push_id    (held_id[accept_port]),
       .push_layout(accept_layout),
       .push_port  (accept_port),
-      .push_func  (req_func[accept_port]),
+      .push_func  (held_func[accept_port]),
       .full       (id_full),
       .look_ids   (look_ids),
       .head_valid (head_valid),
@@ -150,9 +177,9 @@ module msl_dma_rd
       .rst_n    (rst_n),
       .in_valid (accept_keep),
       .in_ready (split_ready),
-      .in_addr  (req_addr[accept_port]),
+      .in_addr  (held_addr[accept_port]),
       .in_beats (accept_layout.beats),
-      .in_tag   ({req_func[accept_port], req_id[accept_port]}),
+      .in_tag   ({held_func[accept_port], held_id[accept_port]}),
       .busy     (split_busy),
       .tag      (split_tag),
       .drop     (1'b0),

@@ -83,8 +83,11 @@ module msl_dma_rd_align
   logic    [AXI_DATA_BITS-1:0] beat_data;
   logic                        beat_err;
   logic                        beat_take;
+  logic                        beat_record_valid;
 
-  assign m_axi_rready = rst_n && (!beat_valid || beat_take);
+  // The beat register takes a new beat when the beat record is free, a subset of
+  // beat_take that keeps the client ready inputs off the rready output
+  assign m_axi_rready = rst_n && (!beat_valid || !beat_record_valid);
   assign burst_done   = m_axi_rvalid && m_axi_rready && m_axi_rlast;
 
   always_ff @(posedge clk) begin
@@ -92,6 +95,8 @@ module msl_dma_rd_align
       beat_valid <= 1'b0;
     end else if (m_axi_rready) begin
       beat_valid <= m_axi_rvalid;
+    end else if (beat_take) begin
+      beat_valid <= 1'b0;
     end
   end
 
@@ -105,9 +110,9 @@ module msl_dma_rd_align
   end
 
   // PER-ID BEAT STATE
-  beats_t                           beat_index        [NUM_IDS];
-  logic         [             63:0] carry             [NUM_IDS];
-  logic                             carry_err         [NUM_IDS];
+  beats_t                           beat_index       [NUM_IDS];
+  logic         [             63:0] carry            [NUM_IDS];
+  logic                             carry_err        [NUM_IDS];
 
   logic                             first_beat;
   logic                             last_beat;
@@ -119,7 +124,6 @@ module msl_dma_rd_align
   logic                             drop_now;
   beat_record_t                     beat_next;
 
-  logic                             beat_record_valid;
   beat_record_t                     beat_record;
   logic                             beat_record_load;
   logic                             beat_record_take;

@@ -66,34 +66,55 @@ module msl_dma_wr
   } burst_record_t;
 
   // ARBITRATION
-  logic [NUM_PORTS-1:0] discard;
-  logic                 qm_valid;
-  logic [NUM_PORTS-1:0] grant;
-  logic                 last_grant;
-  logic                 split_ready;
-  logic                 accept;
-  logic                 accept_port;
-  logic                 accept_keep;
+  logic         [NUM_PORTS-1:0] held;
+  addr_t                        held_addr   [NUM_PORTS];
+  field_bytes_t                 held_bytes  [NUM_PORTS];
+  func_t                        held_func   [NUM_PORTS];
+  axi_id_t                      held_id     [NUM_PORTS];
+  logic         [NUM_PORTS-1:0] held_raw;
+  logic                         qm_eligible;
+  logic         [NUM_PORTS-1:0] grant;
+  logic                         last_grant;
+  logic                         split_ready;
+  logic                         accept;
+  logic                         accept_port;
+  logic                         accept_keep;
 
+  msl_dma_req_hold u_hold (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req_valid (req_valid),
+      .req_ready (req_ready),
+      .req_addr  (req_addr),
+      .req_bytes (req_bytes),
+      .req_func  (req_func),
+      .req_id    (req_id),
+      .req_raw   (req_raw),
+      .held      (held),
+      .held_addr (held_addr),
+      .held_bytes(held_bytes),
+      .held_func (held_func),
+      .held_id   (held_id),
+      .held_raw  (held_raw)
+  );
+
+  // A completion write of a reset function is held, and the queue manager
+  // withdraws it on an FLR. A result write of a reset function is taken and
+  // goes out with zero strobes, because the unloader sends the words of every
+  // request it has presented. Ready depends on flops and the reset bus only,
+  // and the bus comes straight from flops in the register block.
   always_comb begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      discard[port] = func_hit(kill_funcs, req_func[port]);
-    end
-    // A completion write of a reset function is held, and the queue manager
-    // withdraws it on an FLR. A result write of a reset function is taken
-    // and goes out with zero strobes, because the unloader sends the words of
-    // every request it has presented.
-    qm_valid = req_valid[PORT_QM] && !discard[PORT_QM];
+    qm_eligible = held[PORT_QM] && !func_hit(kill_funcs, held_func[PORT_QM]);
     grant = '0;
-    if (qm_valid && (!req_valid[PORT_DISPATCH] || (last_grant == PORT_DISPATCH))) begin
+    if (qm_eligible && (!held[PORT_DISPATCH] || (last_grant == PORT_DISPATCH))) begin
       grant[PORT_QM] = 1'b1;
-    end else if (req_valid[PORT_DISPATCH]) begin
+    end else if (held[PORT_DISPATCH]) begin
       grant[PORT_DISPATCH] = 1'b1;
     end
     req_ready = split_ready ? grant : '0;
   end
 
-  assign accept = split_ready && (grant != '0);
+  assign accept = (req_valid & req_ready) != '0;
   assign accept_port = grant[PORT_DISPATCH];
   assign accept_keep = accept;
 
@@ -121,11 +142,11 @@ module msl_dma_wr
           layout:
           layout_of
           (
-              req_addr[accept_port][BEAT_BITS-1:0], req_bytes[accept_port], req_raw[accept_port]
+              held_addr[accept_port][BEAT_BITS-1:0], held_bytes[accept_port], held_raw[accept_port]
           ),
           port: accept_port,
-          func: req_func[accept_port],
-          id: req_id[accept_port]
+          func: held_func[accept_port],
+          id: held_id[accept_port]
       };
 
   // Bursts of a reset function that were not yet issued still go out, with
@@ -139,7 +160,7 @@ module msl_dma_wr
       .rst_n    (rst_n),
       .in_valid (accept_keep),
       .in_ready (split_ready),
-      .in_addr  (req_addr[accept_port]),
+      .in_addr  (held_addr[accept_port]),
       .in_beats (accept_tag.layout.beats),
       .in_tag   (accept_tag),
       .busy     (split_busy),

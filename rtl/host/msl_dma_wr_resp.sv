@@ -61,7 +61,8 @@ module msl_dma_wr_resp
   logic                      head_err;
   logic                      answer;
 
-  assign m_axi_bready = rst_n && (!b_valid || b_take);
+  // One B every other cycle at most, which keeps the per-ID queue lookup off the bready output
+  assign m_axi_bready = rst_n && !b_valid;
   assign head = entries[b_id][rd_ptr[b_id]];
   assign head_err = b_err || (!head.first && error_seen[b_id]);
   // The queue manager counts on one response per completion write, a reset
@@ -77,6 +78,8 @@ module msl_dma_wr_resp
       b_valid <= 1'b0;
     end else if (m_axi_bready) begin
       b_valid <= m_axi_bvalid;
+    end else if (b_take) begin
+      b_valid <= 1'b0;
     end
   end
 

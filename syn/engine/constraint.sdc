@@ -3,7 +3,7 @@ current_design $::env(DESIGN_NAME)
 set clk_period 2500
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# Port delays
+# PORT DELAYS
 # Every connection between units, and every top-level port, is split half and half, so the
 # two sides of a port-to-port path sum to one period once the units are assembled. The
 # minimum input delay covers the clock tree's insertion delay that the driving flops also
@@ -13,3 +13,16 @@ set_input_delay -max [expr {$clk_period * 0.5}] -clock clk $data_inputs
 set_input_delay -min [expr {$clk_period * 0.12}] -clock clk $data_inputs
 set_output_delay -max [expr {$clk_period * 0.5}] -clock clk [all_outputs]
 set_output_delay -min [expr {$clk_period * 0.02}] -clock clk [all_outputs]
+
+# REGISTERED INTERFACES
+# The reset bus and the queue configuration come straight from flops on the driving side, so
+# the driver keeps 15 % of the period and the receiver gets the rest.
+set registered_patterns {fnrst.* fnrst_*.* qcfg.*}
+set registered_inputs [get_ports -quiet -filter "direction == input" $registered_patterns]
+set registered_outputs [get_ports -quiet -filter "direction == output" $registered_patterns]
+if {[llength $registered_inputs] > 0} {
+  set_input_delay -max [expr {$clk_period * 0.15}] -clock clk $registered_inputs
+}
+if {[llength $registered_outputs] > 0} {
+  set_output_delay -max [expr {$clk_period * 0.85}] -clock clk $registered_outputs
+}

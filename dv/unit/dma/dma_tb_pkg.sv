@@ -435,6 +435,7 @@ package dma_tb_pkg;
     request_t pending[$];
     request_t open[NUM_IDS][$];
     bit presenting;
+    bit withdrawn;  // a withdrawn request leaves valid low for a cycle
     request_t cur;
     int ready_pct = 70;
     int present_pct = 60;
@@ -477,12 +478,13 @@ package dma_tb_pkg;
     endfunction
 
     function void drive();
-      if (!presenting && pending.size() > 0 && rng.chance(
+      if (!presenting && !withdrawn && pending.size() > 0 && rng.chance(
               present_pct
           ) && !held_ids[pending[0].id]) begin
         cur = pending.pop_front();
         presenting = 1;
       end
+      withdrawn = 0;
       vif.req_valid = presenting;
       vif.req_addr = presenting ? cur.addr : 'x;
       vif.req_bytes = presenting ? 10'(cur.bytes) : 'x;
@@ -585,6 +587,7 @@ package dma_tb_pkg;
         end
       end else if (presenting && kill_active && kill_funcs[cur.func]) begin
         presenting = 0;
+        withdrawn  = 1;
       end
     endfunction
 
@@ -607,6 +610,7 @@ package dma_tb_pkg;
     request_t open[NUM_IDS][$];
     request_t sending[$];
     bit presenting;
+    bit withdrawn;  // a withdrawn request leaves valid low for a cycle
     request_t cur;
     bit word_shown;
     int ready_pct = 70;
@@ -642,10 +646,11 @@ package dma_tb_pkg;
     endfunction
 
     function void drive();
-      if (!presenting && pending.size() > 0 && rng.chance(present_pct)) begin
+      if (!presenting && !withdrawn && pending.size() > 0 && rng.chance(present_pct)) begin
         cur = pending.pop_front();
         presenting = 1;
       end
+      withdrawn = 0;
       vif.req_valid = presenting;
       vif.req_addr = presenting ? cur.addr : 'x;
       vif.req_bytes = presenting ? 10'(cur.bytes) : 'x;
@@ -748,6 +753,7 @@ package dma_tb_pkg;
         end
       end else if (presenting && kill_active && kill_funcs[cur.func]) begin
         presenting = 0;
+        withdrawn  = 1;
       end
     endfunction
 
