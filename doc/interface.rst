@@ -27,12 +27,12 @@ rising edge of ``clk``.
 
 Each port takes half of the 2.5 ns period, and the chip's logic on the other
 side gets the other half. The chip must present every input within 1,250 ps
-of the clock edge and hold it for at least 300 ps after the edge, which covers
+of the clock edge (``rst_n`` within 375 ps, from the flop of its reset
+synchronizer) and hold it for at least 300 ps after the edge, which covers
 the clock tree's insertion delay that the block's flops see. The block
 presents every output within 1,250 ps of the edge, and the chip's path from an
-output to its flops must be at least 50 ps long. The same split holds between
-the block's own units, so a path through a unit boundary fits one period
-wherever the units are placed.
+output to its flops must be at least 50 ps long. The split inside the block is
+given in the timing note.
 
 .. list-table::
    :header-rows: 1

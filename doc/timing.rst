@@ -24,7 +24,8 @@ Port split
      - 1,250 ps (50 %)
      - 1,250 ps (50 %)
      - 300 ps in, 50 ps out
-   * - Reset bus (``fnrst*``) and queue configuration (``qcfg``)
+   * - Reset (``rst_n``), reset bus (``fnrst*``) and queue configuration
+       (``qcfg``)
      - 375 ps (15 %)
      - 2,125 ps (85 %)
      - 300 ps in, 50 ps out
@@ -33,6 +34,8 @@ The minimum input delay of 12 % covers the clock tree's insertion delay that
 the driving flops also see, plus clock to Q. The chip's side of the top-level
 ports is given in the interface specification (section Ports).
 
+The chip drives ``rst_n`` from the flop of its reset synchronizer, because
+every ready output of the block is held low in reset and so depends on it.
 The reset bus and the queue configuration are written by the register block
 from its own flops, and both fan out to several units, where they select
 among 64 functions or queues before a ready or a request. Giving the receivers

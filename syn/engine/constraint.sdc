@@ -15,9 +15,10 @@ set_output_delay -max [expr {$clk_period * 0.5}] -clock clk [all_outputs]
 set_output_delay -min [expr {$clk_period * 0.02}] -clock clk [all_outputs]
 
 # REGISTERED INTERFACES
-# The reset bus and the queue configuration come straight from flops on the driving side, so
-# the driver keeps 15 % of the period and the receiver gets the rest.
-set registered_patterns {fnrst.* fnrst_*.* qcfg.*}
+# The reset, the reset bus and the queue configuration come straight from flops on the driving
+# side (the chip's reset synchronizer for rst_n), so the driver keeps 15 % of the period and
+# the receiver gets the rest.
+set registered_patterns {rst_n fnrst.* fnrst_*.* qcfg.*}
 set registered_inputs [get_ports -quiet -filter "direction == input" $registered_patterns]
 set registered_outputs [get_ports -quiet -filter "direction == output" $registered_patterns]
 if {[llength $registered_inputs] > 0} {
