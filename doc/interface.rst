@@ -32,7 +32,7 @@ synchronizer) and hold it for at least 300 ps after the edge, which covers
 the clock tree's insertion delay that the block's flops see. The block
 presents every output within 1,250 ps of the edge, and the chip's path from an
 output to its flops must be at least 50 ps long. The split inside the block is
-given in the timing note.
+given in the note "Timing budgets".
 
 .. list-table::
    :header-rows: 1
