@@ -8,14 +8,21 @@ module msl_ram_1p_chk #(
     input logic [$clog2(DEPTH)-1:0] addr
 );
 
-  address_in_range :
-  assert property (@(posedge clk) en |-> (32'(addr) < DEPTH));
-
   enable_known :
   assert property (@(posedge clk) !$isunknown(en));
 
   write_enable_known :
   assert property (@(posedge clk) en |-> !$isunknown(we) && !$isunknown(addr));
+
+  // The wrapper has no reset, so the first edge samples the enable and address at
+  // their power-up values. The range check starts one edge later, once the owner's
+  // reset has cleared them.
+  logic armed = 1'b0;
+
+  always_ff @(posedge clk) armed <= 1'b1;
+
+  address_in_range :
+  assert property (@(posedge clk) armed && en |-> (32'(addr) < DEPTH));
 
 endmodule
 
