@@ -15,14 +15,10 @@ module msl_ram_1p_chk #(
   assert property (@(posedge clk) en |-> !$isunknown(we) && !$isunknown(addr));
 
   // The wrapper has no reset, so the first edge samples the enable and address at
-  // their power-up values. The range check starts one edge later, once the owner's
-  // reset has cleared them.
-  logic armed = 1'b0;
-
-  always_ff @(posedge clk) armed <= 1'b1;
-
+  // their power-up values. The range is therefore checked from the second edge
+  // on, after the owner's reset has cleared them.
   address_in_range :
-  assert property (@(posedge clk) armed && en |-> (32'(addr) < DEPTH));
+  assert property (@(posedge clk) 1'b1 |=> (en |-> (32'(addr) < DEPTH)));
 
 endmodule
 
