@@ -2,7 +2,9 @@
 module msl_keystore_formal
   import msl_pkg::*;
 #(
-    parameter bit LOADED_KEY = 1'b0  // the zeroization cover needs a valid key
+    parameter bit LOADED_KEY = 1'b0,  // the zeroization cover needs a valid key
+    parameter bit SWEEP_ONLY = 1'b0,  // no copies or tamper
+    parameter bit ACK_BOUND  = 1'b0   // no loads either, and the bound of a set's ack
 ) (
     input logic clk,
 
@@ -38,7 +40,10 @@ module msl_keystore_formal
 
     // WATCHED ROW
     input slot_t       watch_slot,
-    input logic  [5:0] watch_row
+    input logic  [5:0] watch_row,
+
+    // HELD-ACK SNAPSHOT
+    input logic snap
 );
 
   localparam int unsigned SLOT_ROWS = SLOT_WORDS / 8;
@@ -105,6 +110,7 @@ module msl_keystore_formal
   end
 
   // RESET BUS
+  logic reset_start;
 
   msl_fnrst_formal u_reset_bus (
       .clk        (clk),
@@ -113,7 +119,7 @@ module msl_keystore_formal
       .reset_funcs(reset_funcs),
       .reset_flrs (reset_flrs),
       .reset_all  (reset_all),
-      .reset_start(),
+      .reset_start(reset_start),
       .fnrst      (fnrst)
   );
 
@@ -185,53 +191,46 @@ module msl_keystore_formal
     end
   end
 
-  // COPY TRACKING
-  // A copy is spoiled when the slot, its owner, type or generation changes
-  // while rows are still read from the RAM
-  logic             copy_open;
-  slot_t            copy_slot;
-  func_t            copy_func;
-  key_type_t        copy_type;
-  logic      [15:0] copy_gen;
-  logic             copy_spoiled;
-  logic             copy_reading;
-  logic             copy_granted;
-  logic             slot_matches;
+  // COPIES AND REQUEST AGES
+  logic        grant_matches;
+  logic        copy_granted;
+  logic        copy_open;
+  slot_t       copy_slot;
+  logic        copy_spoiled;
+  logic  [5:0] request_age   [NUM_SLOTS];
 
-  assign copy_granted = key.cp_ready && !key.cp_revoked;
-  assign copy_reading = (u_keystore.cp_state != '0);
-  assign slot_matches = key.slot_valid[copy_slot] && key.slot_owner[copy_slot][copy_func] &&
-      (key.slot_type[copy_slot] == copy_type) && (key.slot_gen[copy_slot] == copy_gen);
+  msl_keystore_track #(
+      .AGE_BITS(6)
+  ) u_track (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .slot_valid   (key.slot_valid),
+      .slot_owner   (key.slot_owner),
+      .slot_type    (key.slot_type),
+      .slot_gen     (key.slot_gen),
+      .zero_mark    (u_keystore.zero_mark),
+      .zero_now     (u_keystore.zero_now),
+      .cp_ready     (key.cp_ready),
+      .cp_revoked   (key.cp_revoked),
+      .cp_slot      (cp_slot),
+      .cp_func      (cp_func),
+      .cp_type      (cp_type),
+      .cp_gen       (cp_gen),
+      .copy_reading (u_keystore.cp_state != '0),
+      .row_valid    (key.row_valid),
+      .row_last     (key.row_last),
+      .grant_matches(grant_matches),
+      .copy_granted (copy_granted),
+      .copy_open    (copy_open),
+      .copy_slot    (copy_slot),
+      .copy_spoiled (copy_spoiled),
+      .request_age  (request_age)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      copy_open    <= 1'b0;
-      copy_spoiled <= 1'b0;
-    end else if (copy_granted) begin
-      copy_open    <= 1'b1;
-      copy_slot    <= cp_slot;
-      copy_func    <= cp_func;
-      copy_type    <= cp_type;
-      copy_gen     <= cp_gen;
-      copy_spoiled <= 1'b0;
-    end else begin
-      if (key.row_valid && key.row_last) copy_open <= 1'b0;
-      if (copy_reading && !slot_matches) copy_spoiled <= 1'b1;
-    end
-  end
-
-  // ZEROIZATION AGE
-  // Counted from the latest request, because a request that meets the sweep
-  // of its own slot restarts that sweep
-  logic [5:0] mark_age[NUM_SLOTS];
+  // Marks a zeroization that met a valid key, for the cover
   logic [NUM_SLOTS-1:0] key_zeroized;
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_age
-    always_ff @(posedge clk) begin
-      if (!rst_n || !u_keystore.zero_mark[s] || u_keystore.zero_now[s]) mark_age[s] <= '0;
-      else if (mark_age[s] != '1) mark_age[s] <= mark_age[s] + 6'd1;
-    end
-
     always_ff @(posedge clk) begin
       if (!rst_n) key_zeroized[s] <= 1'b0;
       else if (u_keystore.zero_now[s] && key.slot_valid[s]) key_zeroized[s] <= 1'b1;
@@ -239,7 +238,140 @@ module msl_keystore_formal
     end
 
     always_comb begin
-      if (rst_n) zeroize_within_bound : assert (mark_age[s] < 6'(ZEROIZE_BOUND));
+      if (rst_n) zeroize_within_bound : assert (request_age[s] < 6'(ZEROIZE_BOUND));
+    end
+  end
+
+  // SLOTS OF AN FLR SET
+  // Every slot whose owner mask holds an FLR function of a set when the set
+  // arrives must have each row swept to zero, and be neither valid nor
+  // loading, once the set has been seen for 12 cycles per slot and the two
+  // cycles that mark it (26 here, 386 at full size). The sweep spends 12
+  // cycles on a marked slot and one on any other. This holds whatever zeroize
+  // commands come meanwhile, because a command that meets the sweep of a slot
+  // marks it again but does not undo the rows already written. A slot
+  // reserved again after the set has a new owner and is no longer followed.
+  localparam int unsigned FLR_BOUND = NUM_SLOTS * GROUP_ROWS + 2;
+
+  logic [           5:0] set_age;  // since the latest set arrived
+  logic [ NUM_SLOTS-1:0] set_follow;
+  logic [GROUP_ROWS-1:0] rows_zero                                [NUM_SLOTS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || reset_start) set_age <= '0;
+    else if (set_age != '1) set_age <= set_age + 6'd1;
+  end
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_set
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        set_follow[s] <= 1'b0;
+        rows_zero[s]  <= '0;
+      end else begin
+        if (reset_start) begin
+          set_follow[s] <= reset_all || |(key.slot_owner[s] & reset_funcs & reset_flrs);
+        end else if (rsv_take && rsv_slot == slot_t'(s)) begin
+          set_follow[s] <= 1'b0;
+        end
+        if (u_keystore.sweep_write && u_keystore.sweep_slot == slot_t'(s)) begin
+          rows_zero[s][u_keystore.sweep_row] <= 1'b1;
+        end
+        if (u_keystore.load_write && u_keystore.buf_slot == slot_t'(s)) rows_zero[s] <= '0;
+      end
+    end
+
+    always_comb begin
+      if (rst_n && set_follow[s]) begin
+        if (set_age >= 6'(FLR_BOUND)) begin
+          flr_slot_zeroized : assert (&rows_zero[s] && !key.slot_valid[s] && !key.slot_loading[s]);
+        end
+        if (fnrst.ack) begin
+          slot_of_set_cleared :
+          assert (&rows_zero[s] && !key.slot_valid[s] && !key.slot_loading[s] &&
+                  !u_keystore.zero_mark[s]);
+        end
+      end
+    end
+  end
+
+  // HELD ACK
+  // Without loads, copies or tamper the ack of a set waits only for the
+  // sweep. The cover looks for a return to the same sweep state within one
+  // wait, which zeroize commands can then repeat for ever.
+  localparam int unsigned SET_ACK_BOUND = FLR_BOUND + 2;
+
+  typedef struct packed {
+    logic [1:0]           fn_state;
+    logic [NUM_SLOTS-1:0] zero_mark;
+    logic [NUM_SLOTS-1:0] zero_now;
+    slot_t                sweep_slot;
+    logic [3:0]           sweep_row;
+    logic [5:0]           sweep_base;
+    logic [NUM_SLOTS-1:0] slot_valid;
+    logic [NUM_SLOTS-1:0] slot_loading;
+    logic [NUM_SLOTS-1:0] slot_revoked;
+  } sweep_state_t;
+
+  sweep_state_t sweep_state;
+  sweep_state_t snap_state;
+  logic         snap_taken;
+  logic         acked_since_snap;
+  logic         set_waits;
+
+  assign sweep_state = '{
+          fn_state: u_keystore.fn_state,
+          zero_mark: u_keystore.zero_mark,
+          zero_now: u_keystore.zero_now,
+          sweep_slot: u_keystore.sweep_slot,
+          sweep_row: u_keystore.sweep_row,
+          sweep_base: 6'(u_keystore.sweep_base),
+          slot_valid: key.slot_valid,
+          slot_loading: key.slot_loading,
+          slot_revoked: u_keystore.slot_revoked
+      };
+  assign set_waits = reset_valid && (reset_flrs != '0) && (u_keystore.fn_state == 2'd2);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snap_taken       <= 1'b0;
+      snap_state       <= '0;
+      acked_since_snap <= 1'b0;
+    end else if (snap && !snap_taken && set_waits) begin
+      snap_taken <= 1'b1;
+      snap_state <= sweep_state;
+    end else if (fnrst.ack) begin
+      acked_since_snap <= 1'b1;
+    end
+  end
+
+  if (SWEEP_ONLY) begin : g_sweep_only
+    always_comb begin
+      assume (!tamper && !cp_valid);
+      if (ACK_BOUND) assume (!ld_valid);
+    end
+  end
+
+  // The slot of a set still holds rows to clear one cycle before the bound
+  if (SWEEP_ONLY && !ACK_BOUND) begin : g_flr_reach
+    always_comb begin
+      if (rst_n) begin
+        flr_bound_reached :
+        cover (set_follow != '0 && set_age == 6'(FLR_BOUND - 1) &&
+               (!(&rows_zero[0]) && set_follow[0] || !(&rows_zero[1]) && set_follow[1]));
+      end
+    end
+  end
+
+  if (ACK_BOUND) begin : g_ack_bound
+    always_comb begin
+      if (rst_n && reset_valid && !reset_start && !u_reset_bus.reset_acked &&
+          set_age >= 6'(SET_ACK_BOUND)) begin
+        set_acked_within_bound : assert (fnrst.ack);
+      end
+      if (rst_n) begin
+        ack_held_for_ever :
+        cover (snap_taken && !acked_since_snap && set_waits && sweep_state == snap_state);
+      end
     end
   end
 
@@ -247,9 +379,7 @@ module msl_keystore_formal
   always_comb begin
     if (rst_n) begin
       if (copy_granted) begin
-        copy_grant_checked :
-        assert (key.slot_valid[cp_slot] && key.slot_owner[cp_slot][cp_func] &&
-                key.slot_type[cp_slot] == cp_type && key.slot_gen[cp_slot] == cp_gen);
+        copy_grant_checked : assert (grant_matches);
       end
       if (key.row_valid) row_of_granted_copy : assert (copy_open && !copy_granted);
       if (!key.row_valid) row_data_quiet : assert (key.row_data == '0);
@@ -271,7 +401,7 @@ module msl_keystore_formal
   assign zeroize_end = (LOADED_KEY ? key_zeroized : mark_prev) & ~u_keystore.zero_mark;
 
   always_comb begin
-    if (rst_n) begin
+    if (rst_n && !SWEEP_ONLY) begin
       key_copy_reached :
       cover (key.row_valid && key.row_last && !key.cp_revoked && copy_slot == watch_slot &&
              key.row_index == watch_row && watch_data != '0);

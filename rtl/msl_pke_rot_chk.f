@@ -3,6 +3,7 @@
 -f rtl/engine/datapath_chk.f
 -f rtl/engine/engine_chk.f
 rtl/chk/msl_dispatch_chk.sv
+rtl/chk/msl_keystore_track.sv
 rtl/chk/msl_keystore_chk.sv
 rtl/chk/msl_ram_1p_chk.sv
 rtl/chk/msl_entropy_chk.sv

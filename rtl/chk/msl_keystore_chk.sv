@@ -140,69 +140,56 @@ module msl_keystore_chk
         fn_ack && follow[s] |-> !slot_valid[s] && !slot_loading[s] && !zero_mark[s] && (&rows_zero[s]));
   end
 
-  // ZEROIZATION BOUND OF A REQUEST
-  // The sweep visits every slot in turn, so the latest request to a slot is
-  // served within one pass. A request that meets the sweep of its own slot
-  // restarts that sweep, hence the age counts from the latest one.
+  // COPIES AND REQUEST AGES
   localparam int unsigned REQUEST_BOUND = NUM_SLOTS * (GROUP_ROWS + 1);
 
-  logic [9:0] request_age[NUM_SLOTS];
+  logic        grant_matches;
+  logic        copy_granted;
+  logic        copy_open;
+  slot_t       copy_slot;
+  logic        copy_spoiled;
+  logic  [9:0] request_age   [NUM_SLOTS];
 
+  msl_keystore_track u_track (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .slot_valid   (slot_valid),
+      .slot_owner   (slot_owner),
+      .slot_type    (slot_type),
+      .slot_gen     (slot_gen),
+      .zero_mark    (zero_mark),
+      .zero_now     (zero_now),
+      .cp_ready     (cp_ready),
+      .cp_revoked   (cp_revoked),
+      .cp_slot      (cp_slot),
+      .cp_func      (cp_func),
+      .cp_type      (cp_type),
+      .cp_gen       (cp_gen),
+      .copy_reading (copy_reading),
+      .row_valid    (row_valid),
+      .row_last     (row_last),
+      .grant_matches(grant_matches),
+      .copy_granted (copy_granted),
+      .copy_open    (copy_open),
+      .copy_slot    (copy_slot),
+      .copy_spoiled (copy_spoiled),
+      .request_age  (request_age)
+  );
+
+  // A request that meets the sweep of its own slot restarts that sweep, so
+  // the age counts from the latest request
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_request
-    always_ff @(posedge clk) begin
-      if (!rst_n || !zero_mark[s] || zero_now[s]) request_age[s] <= '0;
-      else if (request_age[s] != '1) request_age[s] <= request_age[s] + 10'd1;
-    end
-
     zeroize_within_request_bound :
     assert property (@(posedge clk) disable iff (!rst_n) request_age[s] < 10'(REQUEST_BOUND));
   end
 
-  // COPIES
-  // A copy is granted only to a function of the owner mask with the current
-  // generation. One whose slot changes while rows are still read must end revoked.
-  logic             copy_granted;
-  logic             copy_open;
-  slot_t            copy_slot;
-  func_t            copy_func;
-  key_type_t        copy_type;
-  logic      [15:0] copy_gen;
-  logic             copy_spoiled;
-  logic             slot_matches;
-
-  assign copy_granted = cp_ready && !cp_revoked;
-  assign slot_matches = slot_valid[copy_slot] && slot_owner[copy_slot][copy_func] &&
-      (slot_type[copy_slot] == copy_type) && (slot_gen[copy_slot] == copy_gen);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      copy_open    <= 1'b0;
-      copy_spoiled <= 1'b0;
-      copy_slot    <= '0;
-      copy_func    <= '0;
-      copy_type    <= KEY_NONE;
-      copy_gen     <= '0;
-    end else if (copy_granted) begin
-      copy_open    <= 1'b1;
-      copy_slot    <= cp_slot;
-      copy_func    <= cp_func;
-      copy_type    <= cp_type;
-      copy_gen     <= cp_gen;
-      copy_spoiled <= 1'b0;
-    end else begin
-      if (row_valid && row_last) copy_open <= 1'b0;
-      if (copy_reading && !slot_matches) copy_spoiled <= 1'b1;
-    end
-  end
-
   copy_grant_checked :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      copy_granted |-> slot_valid[cp_slot] && slot_owner[cp_slot][cp_func] &&
-      (slot_type[cp_slot] == cp_type) && (slot_gen[cp_slot] == cp_gen));
+  assert property (@(posedge clk) disable iff (!rst_n) copy_granted |-> grant_matches);
 
   row_of_granted_copy :
   assert property (@(posedge clk) disable iff (!rst_n) row_valid |-> copy_open && !copy_granted);
 
+  // A copy whose slot changed while its rows were read must end revoked
   spoiled_copy_revoked :
   assert property (@(posedge clk) disable iff (!rst_n)
       row_valid && row_last && copy_spoiled |-> cp_revoked);
