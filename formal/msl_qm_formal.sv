@@ -1,7 +1,9 @@
 // Queue manager against free models of the register block, the DMA and the dispatcher
 module msl_qm_formal
   import msl_pkg::*;
-(
+#(
+    parameter bit PROGRESS = 1'b0  // no resets or tamper, and bounded memory and dispatcher waits
+) (
     input logic clk,
 
     // REGISTER BLOCK
@@ -365,6 +367,81 @@ module msl_qm_formal
       end else begin
         pending[q] <= (pending[q] | fetched) & ~completed;
         excused[q] <= excused[q] & ~completed & ~fetched;
+      end
+    end
+  end
+
+  // FETCH TO COMPLETION
+  // With every memory wait at most MEMORY_WAIT cycles and every dispatcher
+  // wait or run at most JOB_WAIT, each fetched descriptor's completion is
+  // taken for writing within the bound of msl_qm_progress
+  localparam int unsigned MEMORY_WAIT = 1;
+  localparam int unsigned JOB_WAIT = 1;
+
+  logic [NUM_JOBS-1:0] progress_watched;
+  logic [        15:0] progress_age     [NUM_JOBS];
+  logic [        15:0] wait_most;
+  logic [        15:0] job_most;
+  logic [        31:0] progress_bound;
+
+  msl_qm_progress u_progress (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fetch_end_valid (u_qm.fetch_end_valid),
+      .fetch_end_entry (u_qm.fetch_entry),
+      .dispatch_valid  (u_qm.dispatch_valid),
+      .dispatch_entry  (u_qm.dispatch_entry),
+      .end_valid       (end_valid),
+      .end_entry       (end_tag),
+      .write_take_valid(u_qm.write_take_valid),
+      .write_take_entry(u_qm.write_take_entry),
+      .entry_queue     (u_qm.entry_queue),
+      .entry_func      (u_qm.entry_func),
+      .entry_dropped   (u_qm.entry_dropped),
+      .reset_valid     (reset_valid),
+      .tamper          (tamper),
+      .func_enable     (func_enable),
+      .ring_reset      (ring_reset),
+      .job_valid       (job.job_valid),
+      .job_ready       (job_ready),
+      .wr_req_valid    (cpl_wr.req_valid),
+      .wr_req_ready    (cpl_wr.req_ready),
+      .wr_data_valid   (cpl_wr.data_valid),
+      .wr_data_ready   (cpl_wr.data_ready),
+      .wr_rsp_valid    (cpl_wr.rsp_valid),
+      .watched         (progress_watched),
+      .age             (progress_age),
+      .wait_most       (wait_most),
+      .job_most        (job_most),
+      .bound           (progress_bound)
+  );
+
+  // Entries whose job went to the dispatcher, for the cover
+  logic [NUM_JOBS-1:0] dispatched;
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < NUM_JOBS; e++) begin
+      if (!rst_n || (u_qm.fetch_end_valid && u_qm.fetch_entry == job_t'(e))) dispatched[e] <= 1'b0;
+      else if (u_qm.dispatch_valid && u_qm.dispatch_entry == job_t'(e)) dispatched[e] <= 1'b1;
+    end
+  end
+
+  if (PROGRESS) begin : g_progress
+    always_comb begin
+      assume (!reset_valid && !tamper && ring_reset == '0 && func_enable == '1);
+      assume (wait_most <= 16'(MEMORY_WAIT) && job_most <= 16'(JOB_WAIT));
+      if (rst_n) begin
+        completion_taken :
+        cover (u_qm.write_take_valid && progress_watched[u_qm.write_take_entry] &&
+               dispatched[u_qm.write_take_entry]);
+      end
+    end
+
+    for (genvar e = 0; e < NUM_JOBS; e++) begin : g_entry
+      always_comb begin
+        if (rst_n && progress_watched[e]) begin
+          completion_within_bound : assert (32'(progress_age[e]) < progress_bound);
+        end
       end
     end
   end

@@ -17,17 +17,20 @@ FORMAL_DISPATCH_SIZES := NUM_FUNCS=2 FUNC_BITS=1 NUM_QUEUES=2 QUEUE_BITS=1 NUM_J
 
 FORMAL_QM_RTL := rtl/if/msl_fnrst_if.sv formal/msl_fnrst_formal.sv rtl/if/msl_qcfg_if.sv rtl/if/msl_dma_rd_if.sv rtl/if/msl_dma_wr_if.sv \
                  rtl/if/msl_job_if.sv rtl/lib/msl_fifo.sv \
-                 $(filter rtl/host/msl_qm%,$(shell cat rtl/host/regs_qm.f)) formal/msl_qm_formal.sv
+                 $(filter rtl/host/msl_qm%,$(shell cat rtl/host/regs_qm.f)) rtl/chk/msl_qm_progress.sv \
+                 formal/msl_qm_formal.sv
 FORMAL_DMA_RTL := rtl/if/msl_fnrst_if.sv formal/msl_fnrst_formal.sv rtl/if/msl_dma_rd_if.sv rtl/if/msl_dma_wr_if.sv rtl/lib/msl_fifo.sv \
                   $(filter rtl/host/msl_dma%,$(shell cat rtl/host/dma.f)) formal/msl_dma_formal.sv
 FORMAL_KEYSTORE_RTL := rtl/if/msl_fnrst_if.sv formal/msl_fnrst_formal.sv rtl/if/msl_key_if.sv rtl/host/msl_keystore.sv \
+                       rtl/chk/msl_keystore_track.sv \
                        formal/msl_keystore_formal.sv
 FORMAL_DISPATCH_RTL := rtl/pkg/msl_curve_pkg.sv rtl/pkg/msl_ucode_pkg.sv $(filter rtl/if/%,$(shell cat rtl/common.f)) \
                        $(filter rtl/host/msl_dispatch%,$(shell cat rtl/host/dispatch.f)) formal/msl_fnrst_formal.sv \
                        formal/msl_dispatch_formal.sv
 
 .PHONY: formal formal-long formal-setup formal-qm formal-qm-deep formal-dma formal-qm-prove formal-dma-prove \
-        formal-keystore formal-keystore-deep formal-dispatch formal-dispatch-deep formal-keystore-prove
+        formal-keystore formal-keystore-deep formal-dispatch formal-dispatch-deep formal-keystore-prove \
+        formal-keystore-ack formal-qm-progress
 
 TESTS += formal
 
@@ -66,8 +69,17 @@ formal-dma: formal-setup
 FORMAL_UNIT_BOUND_AND_COVER = status=0; $(call FORMAL_UNIT_RUN,$(1),$(2),$(3),$(4),$(5)) || status=1; \
   $(call FORMAL_UNIT_RUN,$(1),$(2),cover,$(4),$(5)) || status=1; exit $$status
 
+# The FLR run keeps copies and tamper idle, so it reaches the slot bound of a set at cycle 51
 formal-keystore: formal-setup
-	@$(call FORMAL_UNIT_BOUND_AND_COVER,keystore,keystore,bmc3,$(FORMAL_UNITS_LIMIT))
+	@status=0; $(call FORMAL_UNIT_RUN,keystore,keystore,bmc3,$(FORMAL_UNITS_LIMIT)) || status=1; \
+	  $(call FORMAL_UNIT_RUN,keystore,keystore,cover,$(FORMAL_UNITS_LIMIT)) || status=1; \
+	  $(call FORMAL_UNIT_RUN,keystore,keystore_flr,bmc3,$(FORMAL_UNITS_LIMIT),-G SWEEP_ONLY=1) || status=1; \
+	  $(call FORMAL_UNIT_RUN,keystore,keystore_flr,cover,$(FORMAL_UNITS_LIMIT),-G SWEEP_ONLY=1) || status=1; \
+	  exit $$status
+
+# Zeroize commands hold the ack of a set for ever: the bound fails and the cover finds the loop
+formal-keystore-ack: formal-setup
+	@$(call FORMAL_UNIT_BOUND_AND_COVER,keystore,keystore_ack,bmc3,$(FORMAL_UNITS_LONG_LIMIT),-G SWEEP_ONLY=1 -G ACK_BOUND=1)
 
 formal-dispatch: formal-setup
 	@$(call FORMAL_UNIT_BOUND_AND_COVER,dispatch,dispatch,bmc,$(FORMAL_UNITS_LIMIT))
@@ -75,6 +87,10 @@ formal-dispatch: formal-setup
 # The first completion write comes 23 cycles after reset, beyond the bound of the CI run
 formal-qm-deep: formal-setup
 	@$(call FORMAL_UNIT_RUN,qm,qm_deep,bmc,$(FORMAL_UNITS_LONG_LIMIT))
+
+# Fetch to completion with bounded memory and dispatcher waits, to the first completion take
+formal-qm-progress: formal-setup
+	@$(call FORMAL_UNIT_BOUND_AND_COVER,qm,qm_progress,bmc,$(FORMAL_UNITS_LONG_LIMIT),-G PROGRESS=1)
 
 formal-qm-prove: formal-setup
 	@$(call FORMAL_UNIT_RUN,qm,qm,prove,$(FORMAL_UNITS_LONG_LIMIT))
@@ -97,4 +113,5 @@ formal-keystore-deep: formal-setup
 formal-keystore-prove: formal-setup
 	@$(call FORMAL_UNIT_RUN,keystore,keystore,prove,$(FORMAL_UNITS_LONG_LIMIT))
 
-formal-long: formal-qm-deep formal-keystore-deep formal-dispatch-deep formal-qm-prove formal-dma-prove formal-keystore-prove
+formal-long: formal-qm-deep formal-keystore-deep formal-dispatch-deep formal-qm-prove formal-dma-prove formal-keystore-prove \
+             formal-keystore-ack

@@ -2,14 +2,22 @@
 qm_bmc qm bmc
 qm_deep_bmc qm_deep bmc
 qm_prove qm prove
+qm_progress_bmc qm_progress bmc
+qm_progress_cover qm_progress cover
 dma_rd_bmc dma_rd bmc
 dma_wr_bmc dma_wr bmc
+dma_rd_prove dma_rd prove
+dma_wr_prove dma_wr prove
 dma_prove dma prove
 keystore_bmc3 keystore bmc3
 keystore_cover keystore cover
 keystore_deep_bmc3 keystore_deep bmc3
 keystore_deep_cover keystore_deep cover
 keystore_prove keystore prove
+keystore_flr_bmc3 keystore_flr bmc3
+keystore_flr_cover keystore_flr cover
+keystore_ack_bmc3 keystore_ack bmc3
+keystore_ack_cover keystore_ack cover
 dispatch_bmc dispatch bmc
 dispatch_cover dispatch cover
 dispatch_deep_bmc dispatch_deep bmc
@@ -19,12 +27,18 @@ dispatch_deep_cover dispatch_deep cover
 bmc: mode bmc
 qm_bmc: depth 18
 qm_deep_bmc: depth 28
+qm_progress_bmc: depth 20
+qm_progress_cover: depth 20
 dma_rd_bmc: depth 11
 dma_wr_bmc: depth 16
 keystore_bmc3: depth 32
 keystore_cover: depth 32
 keystore_deep_bmc3: depth 41
 keystore_deep_cover: depth 41
+keystore_flr_bmc3: depth 60
+keystore_flr_cover: depth 60
+keystore_ack_bmc3: depth 40
+keystore_ack_cover: depth 40
 dispatch_bmc: depth 10
 dispatch_cover: depth 10
 dispatch_deep_bmc: depth 15
@@ -42,21 +56,27 @@ prove: abc pdr
 [script]
 qm: read_rtlil qm_model.il
 qm_deep: read_rtlil qm_deep_model.il
+qm_progress: read_rtlil qm_progress_model.il
 dma_rd: read_rtlil dma_rd_model.il
 dma_wr: read_rtlil dma_wr_model.il
 dma: read_rtlil dma_model.il
 keystore: read_rtlil keystore_model.il
 keystore_deep: read_rtlil keystore_deep_model.il
+keystore_flr: read_rtlil keystore_flr_model.il
+keystore_ack: read_rtlil keystore_ack_model.il
 dispatch: read_rtlil dispatch_model.il
 dispatch_deep: read_rtlil dispatch_deep_model.il
 
 [files]
 qm: qm_model.il
 qm_deep: qm_deep_model.il
+qm_progress: qm_progress_model.il
 dma_rd: dma_rd_model.il
 dma_wr: dma_wr_model.il
 dma: dma_model.il
 keystore: keystore_model.il
 keystore_deep: keystore_deep_model.il
+keystore_flr: keystore_flr_model.il
+keystore_ack: keystore_ack_model.il
 dispatch: dispatch_model.il
 dispatch_deep: dispatch_deep_model.il

@@ -41,7 +41,24 @@ module msl_qm_chk
     input logic fetch_error,
     input logic fetch_tamper,
     input logic fetch_in_reset,
-    input logic fetch_out_full
+    input logic fetch_out_full,
+
+    // FETCH TO COMPLETION
+    input logic                  tamper,
+    input logic                  fetch_end_valid,
+    input job_t                  fetch_entry,
+    input logic                  dispatch_valid,
+    input job_t                  dispatch_entry,
+    input logic                  job_valid,
+    input logic                  job_ready,
+    input logic                  end_valid,
+    input job_t                  end_entry,
+    input logic                  write_take_valid,
+    input job_t                  write_take_entry,
+    input queue_t                entry_queue     [NUM_JOBS],
+    input func_t                 entry_func      [NUM_JOBS],
+    input logic   [NUM_JOBS-1:0] entry_dropped,
+    input logic                  wr_rsp_valid
 );
 
   interrupt_held :
@@ -229,43 +246,105 @@ module msl_qm_chk
       fetch_last_beat && !fetch_discard && !fetch_error && !fetch_tamper && !fetch_in_reset |=>
       fetch_out_full);
 
+  // FETCH TO COMPLETION
+  // Every fetched descriptor's completion is taken for writing within a
+  // bound set by the longest memory and dispatcher waits seen so far
+  logic [NUM_JOBS-1:0] progress_watched;
+  logic [        15:0] progress_age     [NUM_JOBS];
+  logic [        15:0] unused_wait_most;
+  logic [        15:0] unused_job_most;
+  logic [        31:0] progress_bound;
+
+  msl_qm_progress u_progress (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fetch_end_valid (fetch_end_valid),
+      .fetch_end_entry (fetch_entry),
+      .dispatch_valid  (dispatch_valid),
+      .dispatch_entry  (dispatch_entry),
+      .end_valid       (end_valid),
+      .end_entry       (end_entry),
+      .write_take_valid(write_take_valid),
+      .write_take_entry(write_take_entry),
+      .entry_queue     (entry_queue),
+      .entry_func      (entry_func),
+      .entry_dropped   (entry_dropped),
+      .reset_valid     (reset_valid),
+      .tamper          (tamper),
+      .func_enable     (func_running),
+      .ring_reset      (ring_reset),
+      .job_valid       (job_valid),
+      .job_ready       (job_ready),
+      .wr_req_valid    (wr_req_valid),
+      .wr_req_ready    (wr_req_ready),
+      .wr_data_valid   (wr_data_valid),
+      .wr_data_ready   (wr_data_ready),
+      .wr_rsp_valid    (wr_rsp_valid),
+      .watched         (progress_watched),
+      .age             (progress_age),
+      .wait_most       (unused_wait_most),
+      .job_most        (unused_job_most),
+      .bound           (progress_bound)
+  );
+
+  for (genvar e = 0; e < NUM_JOBS; e++) begin : g_progress
+    completion_within_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        progress_watched[e] |-> 32'(progress_age[e]) < progress_bound);
+  end
+
 endmodule
 
 bind msl_qm msl_qm_chk u_msl_qm_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .irq_valid      (irq_valid),
-    .irq_ready      (irq_ready),
-    .irq_queue      (irq_queue),
-    .irq_func       (irq_func),
-    .rd_req_valid   (desc_rd.req_valid),
-    .rd_req_ready   (desc_rd.req_ready),
-    .rd_req_addr    (desc_rd.req_addr),
-    .wr_req_valid   (cpl_wr.req_valid),
-    .wr_req_ready   (cpl_wr.req_ready),
-    .wr_req_addr    (cpl_wr.req_addr),
-    .wr_req_func    (cpl_wr.req_func),
-    .wr_data_valid  (cpl_wr.data_valid),
-    .wr_data_ready  (cpl_wr.data_ready),
-    .wr_data        (cpl_wr.data),
-    .reset_valid    (fnrst.valid),
-    .reset_flr      (fnrst.flr),
-    .reset_ack      (fnrst.ack),
-    .func_running   (qcfg.func_enable),
-    .sq_base        (qcfg.sq_base),
-    .cq_base        (qcfg.cq_base),
-    .log2_size      (qcfg.log2_size),
-    .bind_func      (qcfg.bind_func),
-    .ring_reset     (qcfg.ring_reset),
-    .idle           (qcfg.idle),
-    .cpl_error      (qcfg.cpl_error),
-    .reset_funcs    (fnrst.funcs),
-    .fetch_discard  (u_fetch.discard),
-    .fetch_queue    (u_fetch.queue),
-    .cpl_queue      (u_cpl.queue),
-    .fetch_last_beat(u_fetch.last_beat),
-    .fetch_error    (u_fetch.fetch_end_error),
-    .fetch_tamper   (u_fetch.entry_tamper[u_fetch.entry]),
-    .fetch_in_reset (u_fetch.reset_funcs[u_fetch.func]),
-    .fetch_out_full (u_fetch.out_full)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .irq_valid       (irq_valid),
+    .irq_ready       (irq_ready),
+    .irq_queue       (irq_queue),
+    .irq_func        (irq_func),
+    .rd_req_valid    (desc_rd.req_valid),
+    .rd_req_ready    (desc_rd.req_ready),
+    .rd_req_addr     (desc_rd.req_addr),
+    .wr_req_valid    (cpl_wr.req_valid),
+    .wr_req_ready    (cpl_wr.req_ready),
+    .wr_req_addr     (cpl_wr.req_addr),
+    .wr_req_func     (cpl_wr.req_func),
+    .wr_data_valid   (cpl_wr.data_valid),
+    .wr_data_ready   (cpl_wr.data_ready),
+    .wr_data         (cpl_wr.data),
+    .reset_valid     (fnrst.valid),
+    .reset_flr       (fnrst.flr),
+    .reset_ack       (fnrst.ack),
+    .func_running    (qcfg.func_enable),
+    .sq_base         (qcfg.sq_base),
+    .cq_base         (qcfg.cq_base),
+    .log2_size       (qcfg.log2_size),
+    .bind_func       (qcfg.bind_func),
+    .ring_reset      (qcfg.ring_reset),
+    .idle            (qcfg.idle),
+    .cpl_error       (qcfg.cpl_error),
+    .reset_funcs     (fnrst.funcs),
+    .fetch_discard   (u_fetch.discard),
+    .fetch_queue     (u_fetch.queue),
+    .cpl_queue       (u_cpl.queue),
+    .fetch_last_beat (u_fetch.last_beat),
+    .fetch_error     (u_fetch.fetch_end_error),
+    .fetch_tamper    (u_fetch.entry_tamper[u_fetch.entry]),
+    .fetch_in_reset  (u_fetch.reset_funcs[u_fetch.func]),
+    .fetch_out_full  (u_fetch.out_full),
+    .tamper          (tamper),
+    .fetch_end_valid (fetch_end_valid),
+    .fetch_entry     (fetch_entry),
+    .dispatch_valid  (dispatch_valid),
+    .dispatch_entry  (dispatch_entry),
+    .job_valid       (job.job_valid),
+    .job_ready       (job.job_ready),
+    .end_valid       (job.end_valid),
+    .end_entry       (job.end_tag),
+    .write_take_valid(write_take_valid),
+    .write_take_entry(write_take_entry),
+    .entry_queue     (entry_queue),
+    .entry_func      (entry_func),
+    .entry_dropped   (entry_dropped),
+    .wr_rsp_valid    (cpl_wr.rsp_valid)
 );
