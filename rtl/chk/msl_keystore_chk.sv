@@ -140,6 +140,31 @@ module msl_keystore_chk
         fn_ack && follow[s] |-> !slot_valid[s] && !slot_loading[s] && !zero_mark[s] && (&rows_zero[s]));
   end
 
+  // SET BOUNDS
+  // A slot of the set holds zeros within 12 cycles per slot and the two
+  // cycles that mark it, whatever zeroize commands come meanwhile. The ack
+  // of a set comes within the zeroization time of the specification.
+  localparam int unsigned FLR_BOUND = NUM_SLOTS * GROUP_ROWS + 2;
+  localparam int unsigned SET_ACK_BOUND = 512;
+
+  logic [9:0] set_age;  // cycles since the set arrived
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !fn_valid) set_age <= '0;
+    else if (set_age != '1) set_age <= set_age + 10'd1;
+  end
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_set_bound
+    flr_slot_zeroized :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        follow[s] && (set_age > 10'(FLR_BOUND)) |->
+        !slot_valid[s] && !slot_loading[s] && (&rows_zero[s]));
+  end
+
+  set_acked_within_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fn_valid && !fn_acked && !fn_ack |-> set_age < 10'(SET_ACK_BOUND));
+
   // COPIES AND REQUEST AGES
   localparam int unsigned REQUEST_BOUND = NUM_SLOTS * (GROUP_ROWS + 1);
 
