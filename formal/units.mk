@@ -114,4 +114,4 @@ formal-keystore-prove: formal-setup
 	@$(call FORMAL_UNIT_RUN,keystore,keystore,prove,$(FORMAL_UNITS_LONG_LIMIT))
 
 formal-long: formal-qm-deep formal-keystore-deep formal-dispatch-deep formal-qm-prove formal-dma-prove formal-keystore-prove \
-             formal-keystore-ack
+             formal-keystore-ack formal-qm-progress

@@ -16,6 +16,7 @@ keystore_deep_cover keystore_deep cover
 keystore_prove keystore prove
 keystore_flr_bmc3 keystore_flr bmc3
 keystore_flr_cover keystore_flr cover
+keystore_flr_prove keystore_flr prove
 keystore_ack_bmc3 keystore_ack bmc3
 keystore_ack_cover keystore_ack cover
 dispatch_bmc dispatch bmc
