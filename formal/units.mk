@@ -30,7 +30,7 @@ FORMAL_DISPATCH_RTL := rtl/pkg/msl_curve_pkg.sv rtl/pkg/msl_ucode_pkg.sv $(filte
 
 .PHONY: formal formal-long formal-setup formal-qm formal-qm-deep formal-dma formal-qm-prove formal-dma-prove \
         formal-keystore formal-keystore-deep formal-dispatch formal-dispatch-deep formal-keystore-prove \
-        formal-keystore-ack formal-qm-progress
+        formal-keystore-ack formal-qm-progress formal-keystore-flr-prove
 
 TESTS += formal
 
@@ -81,8 +81,10 @@ formal-keystore: formal-setup
 formal-keystore-ack: formal-setup
 	@$(call FORMAL_UNIT_BOUND_AND_COVER,keystore,keystore_ack,bmc3,$(FORMAL_UNITS_LONG_LIMIT),-G SWEEP_ONLY=1 -G ACK_BOUND=1)
 
+# The dispatcher bound runs on bitwuzla, which reaches 15 cycles here many times faster than yices.
+# The cover run stays on yices, which is the faster of the two there.
 formal-dispatch: formal-setup
-	@$(call FORMAL_UNIT_BOUND_AND_COVER,dispatch,dispatch,bmc,$(FORMAL_UNITS_LIMIT))
+	@$(call FORMAL_UNIT_BOUND_AND_COVER,dispatch,dispatch,bitwuzla_bmc,$(FORMAL_UNITS_LIMIT),-G RUNNING=1)
 
 # The first completion write comes 23 cycles after reset, beyond the bound of the CI run
 formal-qm-deep: formal-setup
@@ -102,9 +104,9 @@ formal-dma-prove: formal-setup
 formal:
 	@scripts/run_test.sh formal bash -c 'for unit in $(FORMAL_UNITS); do $(MAKE) --no-print-directory formal-$$unit; done'
 
-# The first staging write beside a running program comes at cycle 14, beyond the CI bound
+# A separate cover run found the first end of a job that ran on the engine at cycle 17
 formal-dispatch-deep: formal-setup
-	@$(call FORMAL_UNIT_BOUND_AND_COVER,dispatch,dispatch_deep,bmc,$(FORMAL_UNITS_LONG_LIMIT),-G RUNNING=1)
+	@$(call FORMAL_UNIT_BOUND_AND_COVER,dispatch,dispatch_deep,bitwuzla_bmc,$(FORMAL_UNITS_LONG_LIMIT),-G RUNNING=1)
 
 # A zeroization of a loaded key ends at cycle 40, beyond the CI bound
 formal-keystore-deep: formal-setup
@@ -113,5 +115,8 @@ formal-keystore-deep: formal-setup
 formal-keystore-prove: formal-setup
 	@$(call FORMAL_UNIT_RUN,keystore,keystore,prove,$(FORMAL_UNITS_LONG_LIMIT))
 
+formal-keystore-flr-prove: formal-setup
+	@$(call FORMAL_UNIT_RUN,keystore,keystore_flr,prove,$(FORMAL_UNITS_LONG_LIMIT),-G SWEEP_ONLY=1)
+
 formal-long: formal-qm-deep formal-keystore-deep formal-dispatch-deep formal-qm-prove formal-dma-prove formal-keystore-prove \
-             formal-keystore-ack formal-qm-progress
+             formal-keystore-ack formal-qm-progress formal-keystore-flr-prove

@@ -4,10 +4,9 @@ qm_deep_bmc qm_deep bmc
 qm_prove qm prove
 qm_progress_bmc qm_progress bmc
 qm_progress_cover qm_progress cover
+qm_progress_prove qm_progress prove
 dma_rd_bmc dma_rd bmc
 dma_wr_bmc dma_wr bmc
-dma_rd_prove dma_rd prove
-dma_wr_prove dma_wr prove
 dma_prove dma prove
 keystore_bmc3 keystore bmc3
 keystore_cover keystore cover
@@ -19,9 +18,9 @@ keystore_flr_cover keystore_flr cover
 keystore_flr_prove keystore_flr prove
 keystore_ack_bmc3 keystore_ack bmc3
 keystore_ack_cover keystore_ack cover
-dispatch_bmc dispatch bmc
+dispatch_bitwuzla_bmc dispatch bitwuzla_bmc
 dispatch_cover dispatch cover
-dispatch_deep_bmc dispatch_deep bmc
+dispatch_deep_bitwuzla_bmc dispatch_deep bitwuzla_bmc
 dispatch_deep_cover dispatch_deep cover
 
 [options]
@@ -40,17 +39,19 @@ keystore_flr_bmc3: depth 60
 keystore_flr_cover: depth 60
 keystore_ack_bmc3: depth 40
 keystore_ack_cover: depth 40
-dispatch_bmc: depth 10
-dispatch_cover: depth 10
-dispatch_deep_bmc: depth 15
-dispatch_deep_cover: depth 15
+dispatch_bitwuzla_bmc: depth 15
+dispatch_cover: depth 15
+dispatch_deep_bitwuzla_bmc: depth 18
+dispatch_deep_cover: depth 18
 bmc3: mode bmc
+bitwuzla_bmc: mode bmc
 prove: mode prove
 cover: mode cover
 
 [engines]
 bmc3: abc bmc3
 bmc: smtbmc yices
+bitwuzla_bmc: smtbmc bitwuzla
 cover: smtbmc yices
 prove: abc pdr
 
