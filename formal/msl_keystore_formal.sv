@@ -255,7 +255,8 @@ module msl_keystore_formal
 
   logic [           5:0] set_age;  // since the latest set arrived
   logic [ NUM_SLOTS-1:0] set_follow;
-  logic [GROUP_ROWS-1:0] rows_zero                                [NUM_SLOTS];
+  logic [ NUM_SLOTS-1:0] set_dirty;  // followed, rows still to clear
+  logic [GROUP_ROWS-1:0] rows_zero                                   [NUM_SLOTS];
 
   always_ff @(posedge clk) begin
     if (!rst_n || reset_start) set_age <= '0;
@@ -263,6 +264,8 @@ module msl_keystore_formal
   end
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_set
+    assign set_dirty[s] = set_follow[s] && !(&rows_zero[s]);
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         set_follow[s] <= 1'b0;
@@ -329,6 +332,8 @@ module msl_keystore_formal
           slot_loading: key.slot_loading,
           slot_revoked: u_keystore.slot_revoked
       };
+
+  // A set with an FLR that waits in FN_WAIT
   assign set_waits = reset_valid && (reset_flrs != '0) && (u_keystore.fn_state == 2'd2);
 
   always_ff @(posedge clk) begin
@@ -355,9 +360,7 @@ module msl_keystore_formal
   if (SWEEP_ONLY && !ACK_BOUND) begin : g_flr_reach
     always_comb begin
       if (rst_n) begin
-        flr_bound_reached :
-        cover (set_follow != '0 && set_age == 6'(FLR_BOUND - 1) &&
-               (!(&rows_zero[0]) && set_follow[0] || !(&rows_zero[1]) && set_follow[1]));
+        flr_bound_reached : cover (set_dirty != '0 && set_age == 6'(FLR_BOUND - 1));
       end
     end
   end
