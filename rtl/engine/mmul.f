@@ -1,6 +1,7 @@
 rtl/engine/msl_mmul_pkg.sv
 rtl/engine/msl_mmul_csa.sv
 rtl/engine/msl_mmul_add.sv
+rtl/engine/msl_mmul_digit.sv
 rtl/engine/msl_mmul_lane.sv
 rtl/engine/msl_mmul_t0.sv
 rtl/engine/msl_mmul_quot.sv

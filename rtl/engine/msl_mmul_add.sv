@@ -14,25 +14,14 @@ module msl_mmul_add #(
   always_comb begin
     logic        [WIDTH-1:0] generate_bits;
     logic        [WIDTH-1:0] propagate_bits;
-    logic        [WIDTH-1:0] next_generate;
-    logic        [WIDTH-1:0] next_propagate;
     int unsigned             span;
 
     generate_bits  = in_x & in_y;
     propagate_bits = in_x ^ in_y;
     span           = 1;
     for (int unsigned level = 0; level < LEVELS; level++) begin
-      next_generate  = generate_bits;
-      next_propagate = propagate_bits;
-      for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index++) begin
-        if (bit_index >= span) begin
-          next_generate[bit_index] = generate_bits[bit_index]
-              | (propagate_bits[bit_index] & generate_bits[bit_index-span]);
-          next_propagate[bit_index] = propagate_bits[bit_index] & propagate_bits[bit_index-span];
-        end
-      end
-      generate_bits  = next_generate;
-      propagate_bits = next_propagate;
+      generate_bits  = generate_bits | (propagate_bits & (generate_bits << span));
+      propagate_bits = propagate_bits & (propagate_bits << span);
       span           = span * 2;
     end
     sum = (in_x ^ in_y) ^ {generate_bits[WIDTH-2:0], 1'b0};

@@ -17,6 +17,7 @@ module msl_mmul_lane #(
   localparam int unsigned MID_TERMS = 4;
   localparam int unsigned PROD_BITS = 2 * WORD_BITS;
 
+  logic [2*DIGIT_BITS-1:0] products   [ PARTIALS];
   logic [2*DIGIT_BITS-1:0] partial_q  [ PARTIALS];
   logic [   PROD_BITS-1:0] placed     [ PARTIALS];
   logic [   PROD_BITS-1:0] mid_terms  [MID_TERMS];
@@ -24,15 +25,22 @@ module msl_mmul_lane #(
   logic [   PROD_BITS-1:0] final_terms[        2];
 
   // STAGE 1: DIGIT PRODUCTS
+  for (genvar u = 0; u < DIGITS; u++) begin : g_row
+    for (genvar v = 0; v < DIGITS; v++) begin : g_digit
+      msl_mmul_digit #(
+          .DIGIT_BITS(DIGIT_BITS)
+      ) u_digit (
+          .op_x   (op_x[u*DIGIT_BITS+:DIGIT_BITS]),
+          .op_y   (op_y[v*DIGIT_BITS+:DIGIT_BITS]),
+          .product(products[u*DIGITS+v])
+      );
+    end
+  end
+
   always_ff @(posedge clk) begin
-    for (int unsigned u = 0; u < DIGITS; u++) begin
-      for (int unsigned v = 0; v < DIGITS; v++) begin
-        if (!rst_n || clear) begin
-          partial_q[u*DIGITS+v] <= '0;
-        end else begin
-          partial_q[u*DIGITS+v] <= op_x[u*DIGIT_BITS+:DIGIT_BITS] * op_y[v*DIGIT_BITS+:DIGIT_BITS];
-        end
-      end
+    for (int unsigned term = 0; term < PARTIALS; term++) begin
+      if (!rst_n || clear) partial_q[term] <= '0;
+      else partial_q[term] <= products[term];
     end
   end
 

@@ -18,6 +18,7 @@ module msl_mmul_low #(
 
   word_t                    x_q;
   word_t                    y_q;
+  logic  [2*DIGIT_BITS-1:0] products [TERMS];
   logic  [2*DIGIT_BITS-1:0] partial_q[TERMS];
   word_t                    placed   [TERMS];
   word_t                    pair     [    2];
@@ -34,18 +35,24 @@ module msl_mmul_low #(
   end
 
   // STAGE 2: DIGIT PRODUCTS BELOW THE WORD
+  for (genvar u = 0; u < DIGITS; u++) begin : g_row
+    for (genvar v = 0; v < DIGITS - u; v++) begin : g_digit
+      localparam int unsigned TERM = u * DIGITS - u * (u - 1) / 2 + v;
+
+      msl_mmul_digit #(
+          .DIGIT_BITS(DIGIT_BITS)
+      ) u_digit (
+          .op_x   (x_q[u*DIGIT_BITS+:DIGIT_BITS]),
+          .op_y   (y_q[v*DIGIT_BITS+:DIGIT_BITS]),
+          .product(products[TERM])
+      );
+    end
+  end
+
   always_ff @(posedge clk) begin
-    int unsigned term;
-    term = 0;
-    for (int unsigned u = 0; u < DIGITS; u++) begin
-      for (int unsigned v = 0; v < DIGITS - u; v++) begin
-        if (!rst_n || clear) begin
-          partial_q[term] <= '0;
-        end else begin
-          partial_q[term] <= x_q[u*DIGIT_BITS+:DIGIT_BITS] * y_q[v*DIGIT_BITS+:DIGIT_BITS];
-        end
-        term = term + 1;
-      end
+    for (int unsigned term = 0; term < TERMS; term++) begin
+      if (!rst_n || clear) partial_q[term] <= '0;
+      else partial_q[term] <= products[term];
     end
   end
 

@@ -26,6 +26,7 @@ module msl_mmul_quot #(
   word_t                    t0_q;
   word_t                    n_prime_q;
   word_t                    a_times_c_q;
+  logic  [2*DIGIT_BITS-1:0] products    [PAIRS];
   logic  [2*DIGIT_BITS-1:0] partial_q   [PAIRS];
   word_t                    placed      [TERMS];
   word_t                    pair_terms  [    2];
@@ -55,18 +56,24 @@ module msl_mmul_quot #(
     else a_times_c_q <= a_times_c;
   end
 
+  for (genvar u = 0; u < DIGITS; u++) begin : g_row
+    for (genvar v = 0; v < DIGITS - u; v++) begin : g_digit
+      localparam int unsigned TERM = u * DIGITS - u * (u - 1) / 2 + v;
+
+      msl_mmul_digit #(
+          .DIGIT_BITS(DIGIT_BITS)
+      ) u_digit (
+          .op_x   (t0_q[u*DIGIT_BITS+:DIGIT_BITS]),
+          .op_y   (n_prime_q[v*DIGIT_BITS+:DIGIT_BITS]),
+          .product(products[TERM])
+      );
+    end
+  end
+
   always_ff @(posedge clk) begin
-    int unsigned term;
-    term = 0;
-    for (int unsigned u = 0; u < DIGITS; u++) begin
-      for (int unsigned v = 0; v < DIGITS - u; v++) begin
-        if (!rst_n || clear) begin
-          partial_q[term] <= '0;
-        end else begin
-          partial_q[term] <= t0_q[u*DIGIT_BITS+:DIGIT_BITS] * n_prime_q[v*DIGIT_BITS+:DIGIT_BITS];
-        end
-        term = term + 1;
-      end
+    for (int unsigned term = 0; term < PAIRS; term++) begin
+      if (!rst_n || clear) partial_q[term] <= '0;
+      else partial_q[term] <= products[term];
     end
   end
 
