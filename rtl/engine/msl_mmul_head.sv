@@ -14,6 +14,8 @@ module msl_mmul_head #(
 
   localparam int unsigned WIDTH = WORD_BITS + 2;
   localparam int unsigned TERMS = 9;
+  localparam int unsigned PICKS = 2;
+  localparam int unsigned PICK_BITS = WORD_BITS / PICKS;
 
   typedef logic [WIDTH-1:0] wide_t;
 
@@ -24,7 +26,7 @@ module msl_mmul_head #(
   logic  [          1:0] below_bits;
   logic                  below_nonzero;
   logic  [          1:0] low_bits;
-  logic  [          1:0] quotient;
+  logic  [          1:0] quotient       [PICKS];
   wide_t                 terms          [TERMS];
   wide_t                 pair           [    2];
   wide_t                 modulus;
@@ -39,9 +41,13 @@ module msl_mmul_head #(
     below_nonzero = win_sum[1][WORD_BITS-1:0] != '0;
     below_bits = win_sum[1][WORD_BITS+1:WORD_BITS] + win_carry[1][WORD_BITS+1:WORD_BITS];
 
-    // RADIX-4 QUOTIENT
+    // RADIX-4 QUOTIENT, ONE FORM FOR EACH HALF OF THE WORD
+    // q = T n' mod 4, and n' = -N mod 4 for every odd modulus. The low half selects by the
+    // first form and the high half by the second. The two forms differ for an even modulus, so
+    // synthesis keeps two select drivers, each with half the fanout of a shared one.
     low_bits = lo_sum[0][1:0] + lo_carry[0][1:0] + below_bits + {1'b0, below_nonzero};
-    quotient = 2'(low_bits * n_prime_low);
+    quotient[0] = 2'(low_bits * n_prime_low);
+    quotient[1] = 2'(2'd0 - 2'(low_bits * modulus_low[1:0]));
 
     // POSITION 0
     terms[0] = wide_t'(lo_sum[0]);
@@ -102,6 +108,10 @@ module msl_mmul_head #(
   end
 
   // the two low bits of the chosen sum are zero by the choice of q
-  assign word0 = total[quotient][WIDTH-1:2];
+  always_comb begin
+    for (int unsigned pick = 0; pick < PICKS; pick++) begin
+      word0[pick*PICK_BITS+:PICK_BITS] = total[quotient[pick]][2+pick*PICK_BITS+:PICK_BITS];
+    end
+  end
 
 endmodule
