@@ -3,7 +3,7 @@
 MMUL_SYN_BUILD := $(BUILD)/mmul/syn
 ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 MMUL_SYN_LIBS := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 SIMPLE_RVT_SS_nldm_211120
-MMUL_SYN_PARTS := msl_mmul_lane msl_mmul_quot msl_mmul_quot_syn msl_mmul_head_syn msl_mmul_low msl_mmul_acc msl_mmul_resolve msl_mmul_rows \
+MMUL_SYN_PARTS := msl_mmul_lane msl_mmul_lane_syn msl_mmul_quot msl_mmul_quot_syn msl_mmul_head_syn msl_mmul_low msl_mmul_acc msl_mmul_resolve msl_mmul_rows \
                   msl_mmul_copy msl_mmul_drain msl_mmul_store msl_mmul_prep msl_mmul_slots msl_mmul_issue
 
 .PHONY: synth-mmul synth-mmul-full synth-mmul-libs

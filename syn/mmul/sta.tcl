@@ -6,9 +6,9 @@ foreach lib [glob $build/lib/*.lib] {
 }
 read_verilog $build/$top.v
 link_design $top
-create_clock -name clk -period 2500 [get_ports clk]
-set_input_delay 500 -clock clk [delete_from_list [all_inputs] [get_ports clk]]
-set_output_delay 500 -clock clk [all_outputs]
+# Clock and port budgets of the units, so a module's ports get the same half period as a unit's
+set ::env(DESIGN_NAME) $top
+source [file join [file dirname [info script]] .. engine constraint.sdc]
 set_load 2 [all_outputs]
 # Reset and clear are unbuffered before placement, so only data pins are timed here.
 foreach port {rst_n clear abort} {
@@ -23,10 +23,11 @@ report_tns
 puts "register to register"
 report_checks -path_delay max -digits 1 -from [all_registers -clock_pins] -to [all_registers -data_pins]
 
-# Stage ends of the quotient loop in its shell, each register group timed on its own
+# Stage ends of the quotient loop in its shell, each register group timed on its own. Synthesis
+# names the t_0 register after the digit-product inputs it drives.
 if {$top == "msl_mmul_quot_syn"} {
   foreach {stage pattern} {
-    "quotient stage 1 (t0 resolved)" "u_quot.t0_q*"
+    "quotient stage 1 (t0 resolved)" "u_quot.g_row*.u_digit.op_x*"
     "quotient stage 2 (t0 * n' digit products)" "u_quot.partial_q*"
     "a * c digit products" "u_a_times_c.partial_q*"
     "quotient stage 3 (reduction, add, select into the lane register)" "lane_m*"

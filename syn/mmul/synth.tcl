@@ -12,7 +12,7 @@ foreach group {SIMPLE INVBUF AO OA} {
 # RAM wrappers map onto the register-file macro, which stays a black box with its own timing
 read_liberty -lib [lindex [glob $build/lib/MACRO_*.lib] 0]
 read_slang -DMSL_ASAP7_MACROS -f rtl/common.f -f rtl/engine/mmul.f syn/mmul/msl_mmul_syn.sv syn/mmul/msl_mmul_quot_syn.sv \
-  syn/mmul/msl_mmul_head_syn.sv \
+  syn/mmul/msl_mmul_head_syn.sv syn/mmul/msl_mmul_lane_syn.sv \
   --top $top -I rtl/pkg
 hierarchy -top $top
 synth -top $top -flatten -noshare -run begin:fine
