@@ -193,21 +193,28 @@ terms. The adds of the quotient path and of the low multipliers are a
 Kogge-Stone prefix adder (``msl_mmul_add``), because the mapper made a ripple
 carry of a plain 64-bit add.
 
+Every 16 by 16 digit product (``msl_mmul_digit``) is formed as sixteen rows
+of partial products, a carry-save tree (``msl_mmul_csa``) and a prefix add.
+This holds for the lanes, stage 2 of the quotient path and both low
+multipliers. The mapper's own product of a plain multiply missed 2.5 ns by up
+to 51 ps in the quotient path, and Yosys' Booth mapping by 654 ps.
+
 ``make synth-mmul`` times the quotient path in a shell
 (``msl_mmul_quot_syn``) that registers what the multiplier registers around
 it: the window words and their select, n', a_{i+1} and c, and the issue
 select into a lane input register. The shell forms t0 with the
 multiplier's own ``msl_mmul_t0``, so the timed terms and tree are those that
-ship. The module alone (``msl_mmul_quot``) has its last stage ending at an
-output port with an assumed 500 ps beyond it, and the mapper, which knows
-only the 2.5 ns target, does not speed that path up, so the shell is the
-figure to use. In the shell (unbuffered netlist, slow corner) stage 1 has
-+114 ps, stage 3 +315 ps including the select, and the 16 by 16 digit
-products of stage 2 -6 ps and of the a·c multiplier -51 ps. The digit
-product is the limit of this netlist, as it was before (-65 ps), and it is
-not part of the third stage. A copy of the operand digits per product was
-tried against the unbuffered fanout. It moved the a·c products to -29 ps
-but stage 2 to -73 ps, so it was not kept.
+ship. The lanes are timed the same way behind their input registers
+(``msl_mmul_lane_syn``). Module ports get the budgets of the engine units,
+half a period on each side, so a module whose first stage starts at a port
+(``msl_mmul_lane``) or whose last stage ends at one (``msl_mmul_quot``,
+``msl_mmul_low``) misses alone, and the shells are the figures to use. In
+the quotient shell (unbuffered netlist, slow corner) stage 1 has
++312 ps, the digit products of stage 2 +264 ps, those of the a·c multiplier
++237 ps, and stage 3 +552 ps including the select. The lane shell has
++279 ps, with the digit products as its longest stage. The form takes about a
+fifth more cells than the mapped multiply (36,667 cells against 30,062 in
+the lane shell).
 
 The accumulator read for beat k + 1 is taken at the same edge as the write
 of beat k. Consecutive beats of one iteration overlap in two window words
@@ -306,7 +313,10 @@ arithmetic of a product is not touched. Three changes are needed.
   the two low bits, and gives x0 = (T + q·N) / 4 mod 2^64 in cycle L+4. The
   four sums T + j·N are formed side by side and q selects one at the end,
   because q drives wide selects that would otherwise sit in front of the
-  adder.
+  adder. Each half of the word takes q from its own form, T·n' mod 4 for the
+  low half and -T·N mod 4 for the high half. The two agree for every odd
+  modulus but not for an even one, so synthesis keeps two select drivers,
+  each with half the fanout of a shared q.
 - Start passes on the preparation multiplier. x0 is loaded into the
   operand register of the preparation multiplier at the end of L+4 for the
   c pass (c = x0·n'), ahead of any other pass. At L+6 the m0 pass is picked
@@ -633,8 +643,11 @@ in arrays of their own.
    * - ``msl_mmul_quot``
      - quotient path from t0 in carry-save to m, with a·c as an input
    * - ``msl_mmul_add``
-     - parallel-prefix adder used by the quotient path and the low
-       multipliers
+     - parallel-prefix adder used by the quotient path, the low
+       multipliers and the digit products
+   * - ``msl_mmul_digit``
+     - 16 by 16 digit product from partial-product rows, used by the lanes,
+       the quotient path and the low multipliers
    * - ``msl_mmul_issue``
      - pick, address and select stages, lane operands of a beat
    * - ``msl_mmul_copy``

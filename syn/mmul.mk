@@ -17,7 +17,9 @@ synth-mmul: synth-mmul-libs
 	@for top in $(MMUL_SYN_PARTS); do \
 	  MMUL_SYN_BUILD=$(MMUL_SYN_BUILD) MMUL_SYN_TOP=$$top $(YOSYS) -q -l $(MMUL_SYN_BUILD)/$$top.yosys.log -c syn/mmul/synth.tcl || exit 1; \
 	  MMUL_SYN_BUILD=$(MMUL_SYN_BUILD) MMUL_SYN_TOP=$$top sta -no_init -exit syn/mmul/sta.tcl > $(MMUL_SYN_BUILD)/$$top.timing.txt || exit 1; \
-	  echo "$$top: $$(grep -m1 'Chip area\|cells' $(MMUL_SYN_BUILD)/$$top.cells.txt | tr -s ' ') $$(grep -i '^wns' $(MMUL_SYN_BUILD)/$$top.timing.txt)"; \
+	  echo "$$top: $$(grep -m1 'Chip area\|cells' $(MMUL_SYN_BUILD)/$$top.cells.txt | tr -s ' ') $$(grep -i '^wns' $(MMUL_SYN_BUILD)/$$top.timing.txt)," \
+	    "worst slack $$(awk '/slack \(/ { print $$1; exit }' $(MMUL_SYN_BUILD)/$$top.timing.txt)," \
+	    "register to register $$(awk '/^register to register/ { found = 1 } found && /slack \(/ { print $$1; exit }' $(MMUL_SYN_BUILD)/$$top.timing.txt)"; \
 	done
 
 synth-mmul-full: synth-mmul-libs
