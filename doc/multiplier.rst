@@ -466,12 +466,12 @@ None of these fits the stage table, so the plan stops at D = 9.
 
 ``make synth-mmul`` times the x0 path in a shell (``msl_mmul_head_syn``)
 that registers the window and modulus words and captures x0 in a register,
-as the preparation multiplier's operand register does. It has -444 ps of
-slack (6,557 cells), and two unbuffered cells that drive the selects of q
-take 2,261 ps of the path. A first form with q's selects in front of the
-carry-save tree had -1,124 ps. Whether the path closes once the select nets
-are buffered is not shown. If it does not, x0 is registered at L+4 and D
-becomes 10, one idle lane cycle more per chain product.
+as the preparation multiplier's operand register does. With one q for the
+whole word it had -444 ps of slack, two unbuffered cells that drive the
+selects of q taking 2,261 ps of the path, and a first form with q's selects
+in front of the carry-save tree had -1,124 ps. With a q of its own for each
+half of the word it has +86 ps (6,628 cells), and its worst path is the
+candidate adders rather than the selects. D stays at 9.
 
 Abort and the clear of secrets
 ------------------------------
@@ -759,6 +759,52 @@ The slot control now holds the loader and the copies (area 2,180 against
 from input ports, through unbuffered slot-number fanout nets of up to 2 ns
 each. The worst path of the preparation module starts at its slot record
 inputs and crosses an unbuffered net, before and after the split.
+
+With the digit products from partial-product rows and the unit port budgets
+(half a period on each side), ``make synth-mmul`` gives the figures below on
+this tree. The register-to-register misses of the issue stage, the slot
+control and the store are unbuffered fanout, not logic depth: the issue
+stage's address valid bit drives 2,050 loads (6.5 ns of its 8.5 ns path),
+the store's copy parity bit and its inverse drive 513 loads each (1.9 ns of
+2.7 ns), and the slot control's path crosses five nets of 33 to 251 loads
+(4.6 ns of 6.2 ns). A second register or a copy of a select does not
+survive synthesis, which merges flops with the same input. One-hot copy
+selects in the store and a masked modulus row in the issue stage were tried
+and made both worse (-650 and -7,442 ps), because the mapper put an
+inverter with the whole fanout behind the new flops, so neither was kept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 36
+
+   * - Module
+     - Worst (ps)
+     - Register to register (ps)
+     - Note
+   * - ``msl_mmul_lane_syn``
+     - +279
+     - +279
+     - 36,667 cells, +7 ps and 30,062 cells with the mapped multiply
+   * - ``msl_mmul_quot_syn``
+     - +237
+     - +237
+     - stage 1 +312, stage 2 +264, a·c digit products +237, stage 3 +552
+   * - ``msl_mmul_head_syn``
+     - +86
+     - +86
+     - 6,628 cells
+   * - ``msl_mmul_issue``
+     - -11,635
+     - -6,026
+     - unbuffered address valid bit
+   * - ``msl_mmul_slots``
+     - -5,549
+     - -3,684
+     - unbuffered slot-number nets
+   * - ``msl_mmul_store``
+     - -15,343
+     - -203
+     - unbuffered copy parity bit
 
 Not built yet: the stream-in write of resolved rows into a subscribed
 consumer ahead of its copy, a pick ahead of the consumer's last rows, and the
