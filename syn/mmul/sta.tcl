@@ -24,17 +24,20 @@ puts "register to register"
 report_checks -path_delay max -digits 1 -from [all_registers -clock_pins] -to [all_registers -data_pins]
 
 # Stage ends of the quotient loop in its shell, each register group timed on its own. Synthesis
-# names the t_0 register after the digit-product inputs it drives.
+# may name a register's output after the digit-product inputs it drives, so each group lists the
+# names its nets can take.
 if {$top == "msl_mmul_quot_syn"} {
-  foreach {stage pattern} {
-    "quotient stage 1 (t0 resolved)" "u_quot.g_row*.u_digit.op_x*"
-    "quotient stage 2 (t0 * n' digit products)" "u_quot.partial_q*"
-    "a * c digit products" "u_a_times_c.partial_q*"
-    "quotient stage 3 (reduction, add, select into the lane register)" "lane_m*"
+  foreach {stage patterns} {
+    "quotient stage 1 (t0 resolved)" {"u_quot.t0_q*" "u_quot.g_row*.u_digit.op_x*"}
+    "quotient stage 2 (t0 * n' digit products)" {"u_quot.partial_q*"}
+    "a * c digit products" {"u_a_times_c.partial_q*"}
+    "quotient stage 3 (reduction, add, select into the lane register)" {"lane_m*"}
   } {
     set ends {}
-    foreach pin [get_pins -of_objects [get_nets $pattern] -filter "direction == output"] {
-      lappend ends [get_pins "[get_full_name [get_cells -of_objects $pin]]/D"]
+    foreach pattern $patterns {
+      foreach pin [get_pins -quiet -of_objects [get_nets -quiet $pattern] -filter "direction == output"] {
+        lappend ends [get_pins "[get_full_name [get_cells -of_objects $pin]]/D"]
+      }
     }
     if {[llength $ends] == 0} {
       puts "$stage: no registers found"
