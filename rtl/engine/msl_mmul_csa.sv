@@ -24,60 +24,42 @@ module msl_mmul_csa #(
     return levels;
   endfunction
 
-  function automatic int unsigned count_after(input int unsigned levels);
-    int unsigned count;
-    count = INPUTS;
-    for (int unsigned level = 0; level < levels; level++) count = reduce_once(count);
-    return count;
-  endfunction
-
   localparam int unsigned LEVELS = level_count();
 
-  typedef logic [WIDTH-1:0] term_t;
+  // Each level reduces groups of three in place. A group's two results land at or below its
+  // first input, so the loop never overwrites a term it has yet to read.
+  always_comb begin
+    logic        [WIDTH-1:0] terms    [INPUTS];
+    logic        [WIDTH-1:0] term_x;
+    logic        [WIDTH-1:0] term_y;
+    logic        [WIDTH-1:0] term_z;
+    logic        [WIDTH-2:0] majority;
+    int unsigned             count;
+    int unsigned             groups;
 
-  // The levels are generated rather than looped, so a simulator that keeps loops rolled still
-  // evaluates each full adder row as straight-line code. Each level reduces groups of three
-  // and passes the one or two terms left over.
-  for (genvar level = 0; level <= LEVELS; level++) begin : g_level
-    localparam int unsigned COUNT = count_after(level);
-
-    term_t terms[COUNT];
-
-    if (level == 0) begin : g_inputs
-      for (genvar term = 0; term < COUNT; term++) begin : g_term
-        assign terms[term] = in_terms[term];
+    for (int unsigned term = 0; term < INPUTS; term++) terms[term] = in_terms[term];
+    count = INPUTS;
+    for (int unsigned level = 0; level < LEVELS; level++) begin
+      groups = count / 3;
+      for (int unsigned group = 0; group < INPUTS / 3; group++) begin
+        if (group < groups) begin
+          term_x = terms[3*group];
+          term_y = terms[3*group+1];
+          term_z = terms[3*group+2];
+          majority = (term_x[WIDTH-2:0] & term_y[WIDTH-2:0]) | (term_x[WIDTH-2:0] & term_z[WIDTH-2:0])
+              | (term_y[WIDTH-2:0] & term_z[WIDTH-2:0]);
+          terms[2*group] = term_x ^ term_y ^ term_z;
+          terms[2*group+1] = {majority, 1'b0};
+        end
       end
-    end else begin : g_reduce
-      localparam int unsigned ABOVE = count_after(level - 1);
-      localparam int unsigned GROUPS = ABOVE / 3;
-
-      for (genvar group = 0; group < GROUPS; group++) begin : g_group
-        term_t term_x;
-        term_t term_y;
-        term_t term_z;
-
-        assign term_x = g_level[level-1].terms[3*group];
-        assign term_y = g_level[level-1].terms[3*group+1];
-        assign term_z = g_level[level-1].terms[3*group+2];
-        assign terms[2*group] = term_x ^ term_y ^ term_z;
-        assign terms[2*group+1] = {
-          (term_x[WIDTH-2:0] & term_y[WIDTH-2:0]) | (term_x[WIDTH-2:0] & term_z[WIDTH-2:0])
-              | (term_y[WIDTH-2:0] & term_z[WIDTH-2:0]),
-          1'b0
-        };
+      for (int unsigned rest = 0; rest < 2; rest++) begin
+        if (rest < count - 3 * groups) terms[2*groups+rest] = terms[3*groups+rest];
       end
-
-      for (genvar rest = 0; rest < ABOVE - 3 * GROUPS; rest++) begin : g_rest
-        assign terms[2*GROUPS+rest] = g_level[level-1].terms[3*GROUPS+rest];
-      end
+      count = 2 * groups + (count - 3 * groups);
     end
-  end
 
-  for (genvar term = 0; term < OUTPUTS; term++) begin : g_output
-    if (term < count_after(LEVELS)) begin : g_term
-      assign out_terms[term] = g_level[LEVELS].terms[term];
-    end else begin : g_zero
-      assign out_terms[term] = '0;
+    for (int unsigned term = 0; term < OUTPUTS; term++) begin
+      out_terms[term] = (term < count) ? terms[term] : '0;
     end
   end
 

@@ -15,8 +15,10 @@ module msl_mmul_digit #(
   row_t pair[         2];
 
   // PARTIAL PRODUCT ROWS
-  for (genvar row = 0; row < DIGIT_BITS; row++) begin : g_row
-    assign rows[row] = {{DIGIT_BITS{1'b0}}, op_x & {DIGIT_BITS{op_y[row]}}} << row;
+  always_comb begin
+    for (int unsigned row = 0; row < DIGIT_BITS; row++) begin
+      rows[row] = {{DIGIT_BITS{1'b0}}, op_x & {DIGIT_BITS{op_y[row]}}} << row;
+    end
   end
 
   msl_mmul_csa #(
