@@ -193,21 +193,28 @@ terms. The adds of the quotient path and of the low multipliers are a
 Kogge-Stone prefix adder (``msl_mmul_add``), because the mapper made a ripple
 carry of a plain 64-bit add.
 
+Every 16 by 16 digit product (``msl_mmul_digit``) is formed as sixteen rows
+of partial products, a carry-save tree (``msl_mmul_csa``) and a prefix add.
+This holds for the lanes, stage 2 of the quotient path and both low
+multipliers. The mapper's own product of a plain multiply missed 2.5 ns by up
+to 51 ps in the quotient path, and Yosys' Booth mapping by 654 ps.
+
 ``make synth-mmul`` times the quotient path in a shell
 (``msl_mmul_quot_syn``) that registers what the multiplier registers around
 it: the window words and their select, n', a_{i+1} and c, and the issue
 select into a lane input register. The shell forms t0 with the
 multiplier's own ``msl_mmul_t0``, so the timed terms and tree are those that
-ship. The module alone (``msl_mmul_quot``) has its last stage ending at an
-output port with an assumed 500 ps beyond it, and the mapper, which knows
-only the 2.5 ns target, does not speed that path up, so the shell is the
-figure to use. In the shell (unbuffered netlist, slow corner) stage 1 has
-+114 ps, stage 3 +315 ps including the select, and the 16 by 16 digit
-products of stage 2 -6 ps and of the a·c multiplier -51 ps. The digit
-product is the limit of this netlist, as it was before (-65 ps), and it is
-not part of the third stage. A copy of the operand digits per product was
-tried against the unbuffered fanout. It moved the a·c products to -29 ps
-but stage 2 to -73 ps, so it was not kept.
+ship. The lanes are timed the same way behind their input registers
+(``msl_mmul_lane_syn``). Module ports get the budgets of the engine units,
+half a period on each side, so a module whose first stage starts at a port
+(``msl_mmul_lane``) or whose last stage ends at one (``msl_mmul_quot``,
+``msl_mmul_low``) misses alone, and the shells are the figures to use. In
+the quotient shell (unbuffered netlist, slow corner) stage 1 has
++312 ps, the digit products of stage 2 +264 ps, those of the a·c multiplier
++237 ps, and stage 3 +552 ps including the select. The lane shell has
++279 ps, with the digit products as its longest stage. The form takes about a
+fifth more cells than the mapped multiply (36,667 cells against 30,062 in
+the lane shell).
 
 The accumulator read for beat k + 1 is taken at the same edge as the write
 of beat k. Consecutive beats of one iteration overlap in two window words
@@ -306,7 +313,10 @@ arithmetic of a product is not touched. Three changes are needed.
   the two low bits, and gives x0 = (T + q·N) / 4 mod 2^64 in cycle L+4. The
   four sums T + j·N are formed side by side and q selects one at the end,
   because q drives wide selects that would otherwise sit in front of the
-  adder.
+  adder. Each half of the word takes q from its own form, T·n' mod 4 for the
+  low half and -T·N mod 4 for the high half. The two agree for every odd
+  modulus but not for an even one, so synthesis keeps two select drivers,
+  each with half the fanout of a shared q.
 - Start passes on the preparation multiplier. x0 is loaded into the
   operand register of the preparation multiplier at the end of L+4 for the
   c pass (c = x0·n'), ahead of any other pass. At L+6 the m0 pass is picked
@@ -456,12 +466,12 @@ None of these fits the stage table, so the plan stops at D = 9.
 
 ``make synth-mmul`` times the x0 path in a shell (``msl_mmul_head_syn``)
 that registers the window and modulus words and captures x0 in a register,
-as the preparation multiplier's operand register does. It has -444 ps of
-slack (6,557 cells), and two unbuffered cells that drive the selects of q
-take 2,261 ps of the path. A first form with q's selects in front of the
-carry-save tree had -1,124 ps. Whether the path closes once the select nets
-are buffered is not shown. If it does not, x0 is registered at L+4 and D
-becomes 10, one idle lane cycle more per chain product.
+as the preparation multiplier's operand register does. With one q for the
+whole word it had -444 ps of slack, two unbuffered cells that drive the
+selects of q taking 2,261 ps of the path, and a first form with q's selects
+in front of the carry-save tree had -1,124 ps. With a q of its own for each
+half of the word it has +86 ps (6,628 cells), and its worst path is the
+candidate adders rather than the selects. D stays at 9.
 
 Abort and the clear of secrets
 ------------------------------
@@ -633,8 +643,11 @@ in arrays of their own.
    * - ``msl_mmul_quot``
      - quotient path from t0 in carry-save to m, with a·c as an input
    * - ``msl_mmul_add``
-     - parallel-prefix adder used by the quotient path and the low
-       multipliers
+     - parallel-prefix adder used by the quotient path, the low
+       multipliers and the digit products
+   * - ``msl_mmul_digit``
+     - 16 by 16 digit product from partial-product rows, used by the lanes,
+       the quotient path and the low multipliers
    * - ``msl_mmul_issue``
      - pick, address and select stages, lane operands of a beat
    * - ``msl_mmul_copy``
@@ -746,6 +759,52 @@ The slot control now holds the loader and the copies (area 2,180 against
 from input ports, through unbuffered slot-number fanout nets of up to 2 ns
 each. The worst path of the preparation module starts at its slot record
 inputs and crosses an unbuffered net, before and after the split.
+
+With the digit products from partial-product rows and the unit port budgets
+(half a period on each side), ``make synth-mmul`` gives the figures below on
+this tree. The register-to-register misses of the issue stage, the slot
+control and the store are unbuffered fanout, not logic depth: the issue
+stage's address valid bit drives 2,050 loads (6.5 ns of its 8.5 ns path),
+the store's copy parity bit and its inverse drive 513 loads each (1.9 ns of
+2.7 ns), and the slot control's path crosses five nets of 33 to 251 loads
+(4.6 ns of 6.2 ns). A second register or a copy of a select does not
+survive synthesis, which merges flops with the same input. One-hot copy
+selects in the store and a masked modulus row in the issue stage were tried
+and made both worse (-650 and -7,442 ps), because the mapper put an
+inverter with the whole fanout behind the new flops, so neither was kept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 36
+
+   * - Module
+     - Worst (ps)
+     - Register to register (ps)
+     - Note
+   * - ``msl_mmul_lane_syn``
+     - +279
+     - +279
+     - 36,667 cells, +7 ps and 30,062 cells with the mapped multiply
+   * - ``msl_mmul_quot_syn``
+     - +237
+     - +237
+     - stage 1 +312, stage 2 +264, a·c digit products +237, stage 3 +552
+   * - ``msl_mmul_head_syn``
+     - +86
+     - +86
+     - 6,628 cells
+   * - ``msl_mmul_issue``
+     - -11,635
+     - -6,026
+     - unbuffered address valid bit
+   * - ``msl_mmul_slots``
+     - -5,549
+     - -3,684
+     - unbuffered slot-number nets
+   * - ``msl_mmul_store``
+     - -15,343
+     - -203
+     - unbuffered copy parity bit
 
 Not built yet: the stream-in write of resolved rows into a subscribed
 consumer ahead of its copy, a pick ahead of the consumer's last rows, and the
