@@ -3,6 +3,8 @@ class msl_tb_burst;
   bit                  is_write;
   int unsigned         seq;
   longint              accept_cycle;
+  longint              shown_cycle;
+  longint              data_cycle;
   longint              ready_cycle;
   longint              done_cycle;
   bit          [  3:0] id;
@@ -13,6 +15,7 @@ class msl_tb_burst;
   int                  user;
   bit          [  1:0] resp;
   int                  beat;
+  int                  stalled;
   bit          [127:0] data                    [$];
   bit          [ 15:0] strb                    [$];
   longint              shown                   [$];  // cycle each W beat first went valid
@@ -50,6 +53,11 @@ class msl_tb_axi_mem;
   int unsigned wr_lat_max = 2;
   bit reorder = 0;
   bit check_owner = 1;
+  // With a bound set, every burst is answered as late as the bound of the
+  // function reset section allows. A read's last beat and a write's response
+  // come that many cycles after AxVALID, and a write adds the cycles it
+  // waited for beats the block had not yet offered.
+  int unsigned bound = 0;
   bit trace;
 
   // contents
@@ -103,6 +111,8 @@ class msl_tb_axi_mem;
   bit [144:0] prev_w_payload;
   longint w_shown;  // cycle the current W beat went valid
   longint s_wshown;
+  longint ar_shown, aw_shown;
+  longint s_arshown, s_awshown;
 
   function new(virtual msl_tb_if vif, msl_tb_rng rng);
     this.vif = vif;
@@ -282,8 +292,10 @@ class msl_tb_axi_mem;
       b.size = s_arsize;
       b.burst = s_arburst;
       b.user = int'(s_aruser);
+      b.shown_cycle = s_arshown;
       b.ready_cycle = cycle + longint'(rng.range(rd_lat_min, rd_lat_max)) +
           longint'(slow_extra(s_araddr));
+      if (bound > 0) b.ready_cycle = bound_read_ready(b);
       b.resp = match_error(b.addr, b.len, 0);
       check_request(b);
       rd_q[b.id].push_back(b);
@@ -319,6 +331,7 @@ class msl_tb_axi_mem;
       b.size = s_awsize;
       b.burst = s_awburst;
       b.user = int'(s_awuser);
+      b.shown_cycle = s_awshown;
       b.resp = match_error(b.addr, b.len, 1);
       check_request(b);
       w_wait.push_back(b);
@@ -364,8 +377,10 @@ class msl_tb_axi_mem;
     // bursts with all their data wait for their response
     while (w_wait.size() > 0 && w_wait[0].data.size() == w_wait[0].len + 1) begin
       msl_tb_burst b = w_wait.pop_front();
+      b.data_cycle = cycle;
       b.ready_cycle = cycle + longint'(rng.range(wr_lat_min, wr_lat_max)) +
           longint'(slow_write_extra(b.addr));
+      if (bound > 0) b.ready_cycle = bound_write_ready(b);
       b_q[b.id].push_back(b);
     end
 
@@ -384,6 +399,26 @@ class msl_tb_axi_mem;
       applied.push_back(b_cur);
       b_cur = null;
     end
+  endfunction
+
+  // BURSTS AT THE BOUND
+  // Read data returns in request order, so a read starts early enough for the
+  // beats still owed to older reads to go first. Two cycles are allowed for
+  // each beat, because the block need not take a beat in every cycle. Valid
+  // is raised in the cycle after ready_cycle and the handshake is seen one
+  // cycle later, hence the 2.
+  function longint bound_read_ready(msl_tb_burst b);
+    longint ready;
+    int ahead = 0;
+    for (int i = 0; i < 16; i++) foreach (rd_q[i][k]) ahead += rd_q[i][k].len + 1 - rd_q[i][k].beat;
+    ready = b.shown_cycle + longint'(bound) - 2 * longint'(b.len + 1 + ahead) - 2;
+    return (ready > b.accept_cycle) ? ready : b.accept_cycle;
+  endfunction
+
+  function longint bound_write_ready(msl_tb_burst b);
+    longint by_request = b.shown_cycle + longint'(bound);
+    longint by_data = b.data_cycle + longint'(bound) - longint'(b.len + 1);
+    return ((by_data > by_request) ? by_data : by_request) - 2;
   endfunction
 
   function void check_last(msl_tb_burst b, bit last);
@@ -520,13 +555,18 @@ class msl_tb_axi_mem;
 
     ar_fire = vif.m_axi_arvalid && vif.m_axi_arready;
     aw_fire = vif.m_axi_awvalid && vif.m_axi_awready;
-    w_fire = vif.m_axi_wvalid && vif.m_axi_wready;
-    r_fire = vif.m_axi_rvalid && vif.m_axi_rready;
+    w_fire  = vif.m_axi_wvalid && vif.m_axi_wready;
+    r_fire  = vif.m_axi_rvalid && vif.m_axi_rready;
+    if (vif.m_axi_rvalid && !vif.m_axi_rready && r_cur != null) r_cur.stalled++;
     b_fire = vif.m_axi_bvalid && vif.m_axi_bready;
+    if (vif.m_axi_arvalid && !prev_ar_wait) ar_shown = msl_tb_report::cycle;
+    if (vif.m_axi_awvalid && !prev_aw_wait) aw_shown = msl_tb_report::cycle;
     prev_ar_wait = vif.m_axi_arvalid && !vif.m_axi_arready;
     prev_aw_wait = vif.m_axi_awvalid && !vif.m_axi_awready;
     if (vif.m_axi_wvalid && !prev_w_wait) w_shown = msl_tb_report::cycle;
     s_wshown = w_shown;
+    s_arshown = ar_shown;
+    s_awshown = aw_shown;
     prev_w_wait = vif.m_axi_wvalid && !vif.m_axi_wready;
     prev_ar_payload = ar_payload;
     prev_aw_payload = aw_payload;
