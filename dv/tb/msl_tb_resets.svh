@@ -20,6 +20,7 @@ class msl_tb_reset_sets;
   bit [63:0] serving_enable;
   bit [63:0] waiting_flr;
   bit [63:0] waiting_enable;
+  longint waiting_since[64];  // first waiting request of each function
   bit overdue_reported[64];
   bit long_set_reported;
 
@@ -57,6 +58,16 @@ class msl_tb_reset_sets;
 
   function bit waits(int f);
     return waiting_flr[f] || waiting_enable[f];
+  endfunction
+
+  // A function whose request waits is not fetched and begins no completion
+  // write from the cycle after the request is sampled, and the same holds
+  // for a function whose FLR is in service. The end of a set of falling
+  // enables alone is not seen, so such a set is left out.
+  function bit holds(int f, longint cycle, int slack);
+    if (waits(f) && cycle > waiting_since[f] + slack) return 1;
+    if (waiting_flr[0] && cycle > waiting_since[0] + slack) return 1;
+    return serving && (serving_flr[f] || serving_flr[0]) && cycle > serving_start + slack;
   endfunction
 
   // SET START AND END
@@ -98,6 +109,7 @@ class msl_tb_reset_sets;
       request_waited[f].push_back(serving);
     end
     if (serving) begin
+      for (int f = 0; f < 64; f++) if ((flr[f] || fall[f]) && !waits(f)) waiting_since[f] = cycle;
       waiting_flr |= flr;
       waiting_enable |= fall;
     end else begin

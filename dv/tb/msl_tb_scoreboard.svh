@@ -241,6 +241,13 @@ class msl_tb_scoreboard;
           "queue %0d fetched SQ slot %0d beyond its tail %0d", st.queue, index, st.tail_acked));
     if (st.cpl_error && cycle > st.cpl_error_cycle + 8)
       msl_tb_report::error($sformatf("queue %0d fetched after a completion-write error", st.queue));
+    if (ep.sets.holds(st.func, b.shown_cycle, FETCH_SLACK))
+      msl_tb_report::error($sformatf(
+                           "queue %0d fetched SQ slot %0d while a reset of function %0d waits or is in service",
+                           st.queue,
+                           index,
+                           st.func
+                           ));
     st.fetch_next = (index + 1) % st.size;
     foreach (st.jobs[i]) begin
       if (st.jobs[i].index == index && !st.jobs[i].fetched && !st.jobs[i].done) begin
@@ -263,6 +270,10 @@ class msl_tb_scoreboard;
     end
   endfunction
 
+  // Cycles from a reset request to the last descriptor read it may still let
+  // out, for a fetch decided in the cycle the request arrived
+  localparam int FETCH_SLACK = 8;
+
   // COMPLETION AND RESULT WRITES
   function void on_write_request(msl_tb_burst b, longint cycle);
     msl_tb_qstate st;
@@ -283,6 +294,12 @@ class msl_tb_scoreboard;
       msl_tb_report::error($sformatf("ID 0 write outside every completion ring: %s", b.describe()));
       return;
     end
+    if (ep.sets.holds(st.func, b.shown_cycle, 1))
+      msl_tb_report::error($sformatf(
+                           "queue %0d completion write begun while a reset of function %0d waits or is in service",
+                           st.queue,
+                           st.func
+                           ));
     begin
       msl_tb_job job = oldest(st);
       if (b.len != 0)
@@ -406,6 +423,7 @@ class msl_tb_scoreboard;
     end
 
     job = oldest(st);
+    if (st.flr_frozen) job = kept_job(st, cpl);
     if (st.cpl_error) st.written_after_error++;
     if (job == null) begin
       msl_tb_report::error($sformatf(
@@ -446,6 +464,35 @@ class msl_tb_scoreboard;
     if (cpl.tag != ((cpl.status == 8'h08) ? 32'h0 : job.desc.tag))
       msl_tb_report::error($sformatf("%s completion tag %h", job.describe(), cpl.tag));
     if (job.is_sign && cpl.status == 8'h00) check_signature(job);
+  endfunction
+
+  // A queue whose function is being reset or disabled may leave out the
+  // completions of dropped jobs, so a completion is matched by its tag. The
+  // older jobs it passes were dropped, which only a job that may go without a
+  // completion can be.
+  function msl_tb_job kept_job(msl_tb_qstate st, msl_pkg::cpl_t cpl);
+    msl_tb_job match = null;
+    foreach (st.jobs[i]) begin
+      if (st.jobs[i].done || st.jobs[i].dropped) continue;
+      if (cpl.status != 8'h08 && st.jobs[i].desc.tag == cpl.tag) begin
+        match = st.jobs[i];
+        break;
+      end
+    end
+    if (match == null) return oldest(st);
+    foreach (st.jobs[i]) begin
+      if (st.jobs[i] == match) break;
+      if (st.jobs[i].done || st.jobs[i].dropped) continue;
+      if (st.jobs[i].cpl_rule == msl_tb_job::CPL_REQUIRED)
+        msl_tb_report::error($sformatf(
+                             "queue %0d completion of %s passes %s, which must complete",
+                             st.queue,
+                             match.describe(),
+                             st.jobs[i].describe()
+                             ));
+      st.jobs[i].dropped = 1;
+    end
+    return match;
   endfunction
 
   // SIGNATURES
