@@ -1232,6 +1232,13 @@ Requests that meet
        the completion if it is first valid by the first cycle of f's set,
        and goes out with ``WSTRB = 0`` after that. No other completion of f
        is written
+   * - FLR of f and a completion that a set with a falling
+       ``func_enable[f]`` kept
+     - The FLR wins. If the memory master has not begun the completion
+       write when ``flr_req[f]`` is sampled, it is withdrawn and never
+       written. A write already begun follows the row above, so it is
+       finished with no interrupt, and ``flr_done[f]`` waits for its write
+       response
    * - Tamper and any job
      - Job ends TAMPER, except jobs dropped by an FLR, DESC_ERROR
        completions and completions whose W beat was valid before the
