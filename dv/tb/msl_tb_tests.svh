@@ -65,6 +65,11 @@ class msl_tb_tests extends msl_tb_env;
       "fault_x25519": t_fault_x25519();
       "fault_rsa": t_fault_rsa();
       "undefined_pairs": t_undefined_pairs();
+      "meet_enable_rise": t_meet_enable_rise();
+      "meet_disable_cpl": t_meet_disable_cpl();
+      "meet_disable_tamper": t_meet_disable_tamper();
+      "meet_key_load": t_meet_key_load();
+      "longest_set": t_longest_set();
       default: msl_tb_report::error($sformatf("unknown test '%s'", test_name));
     endcase
   endtask
@@ -214,8 +219,10 @@ class msl_tb_tests extends msl_tb_env;
     if (expected == 8'h00) model.load_done(slot, d, job.status == 8'h00);
   endtask
 
+  // KEY_TYPE of a LOADING slot is left open by the specification.
   task expect_slot(int slot, bit [15:0] low, string what);
-    host.expect_reg(reg_addr(0, REG_SLOT_STATUS + 4 * slot), 32'(low), 32'h0000_00F3, $sformatf(
+    bit [31:0] mask = low[1] ? 32'h0000_0003 : 32'h0000_00F3;
+    host.expect_reg(reg_addr(0, REG_SLOT_STATUS + 4 * slot), 32'(low), mask, $sformatf(
                     "SLOT_STATUS[%0d] %s", slot, what));
   endtask
 
@@ -242,4 +249,5 @@ class msl_tb_tests extends msl_tb_env;
   `include "msl_tb_tests_ct.svh"
   `include "msl_tb_tests_review.svh"
   `include "msl_tb_tests_fault.svh"
+  `include "msl_tb_tests_meets.svh"
 endclass

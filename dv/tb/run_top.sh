@@ -91,7 +91,8 @@ for name in "${tests[@]}"; do
 done
 
 # every signature of a run is verified again outside the simulator
-for name in sign ctime random scaling flr_stages tamper_stages flr_all_vfs rsa_sign rsa_pq rsa_short sign_curves; do
+for name in sign ctime random scaling flr_stages tamper_stages flr_all_vfs rsa_sign rsa_pq rsa_short sign_curves \
+  meet_enable_rise meet_key_load; do
   if printf '%s\n' "${tests[@]}" | grep -qx "$name"; then
     python3 dv/scripts/check_signatures.py --name "top_${name}_python_verify" \
       "$out/top_${name}_signatures.txt"

@@ -3,8 +3,9 @@ TOP_TB_SEED ?= 1
 # Longest first, so the parallel runs end together.
 TOP_TB_TESTS ?= rsa_fault ec_verify x25519 rsa_pq rsa_sign sign long_beside \
                 keyslot cross_page rsa_public random flr_all_vfs ecdh \
-                keygen reset_alone flr_meet undefined_pairs flr_stagger decode rings \
-                backpressure flr reset cpl_error regs disable_rebind first_access desc_error
+                keygen meet_key_load meet_enable_rise reset_alone flr_meet undefined_pairs flr_stagger \
+                decode rings backpressure flr reset cpl_error regs disable_rebind first_access \
+                meet_disable_tamper meet_disable_cpl desc_error
 
 # The constant-time runs in CI take the short edge sets and two random keys, for
 # P-256 sign and RSA-2048 sign only. The short set of P-256 sign is the keys 1
@@ -79,6 +80,7 @@ test-top-scaling: top-bench top-one-bench
 	  scripts/run_test.sh $@ dv/tb/run_long.sh $(TOP_TB_DIR) $(TOP_ONE_DIR) $(TOP_TB_SEED) scaling
 
 # Long runs outside CI: function reset and tamper at every stage of a job,
+# the longest reset set with every memory burst at its bound,
 # sign throughput on four engines against a one-engine build, CRT signs with
 # moduli one bit short at 3,072 and 4,096 bits, sign at P-384 and P-521,
 # verify, ECDH and keygen at every curve, every X25519 case, the whole random,
@@ -90,7 +92,7 @@ test-top-scaling: top-bench top-one-bench
 TOP_LONG_TESTS ?= ct_ecdh_p521 ct_sign_p521 ct_keygen_p521 flr_stages tamper_stages scaling \
                   ct_ecdh_p384 ct_sign_p384 ct_keygen_p384 ct_rsa_sign ctime rsa_short sign_curves curves \
                   ct_x25519 ct_ecdh ct_keygen ct_rsa_public_4096 ct_rsa_public_3072 ct_rsa_public \
-                  fault_x25519 fault_rsa x25519_all long_beside random cross_page
+                  fault_x25519 fault_rsa x25519_all long_beside random cross_page longest_set
 TOP_LONG_PLUSARGS ?= +CT_KEYS=64 +CT_EDGES
 TOP_LONG_TIMEOUT ?= 21600
 

@@ -1,0 +1,942 @@
+// FUNCTION RESETS THAT MEET OTHER REQUESTS
+// VF 1 (MEET_G) has queue 1 and is reset first when a set must be in service,
+// VF 2 (MEET_F) has queue 2 and is disabled, VF 3 (MEET_H) has queue 3 and its
+// FLR joins the set of MEET_F, whose end is then seen as flr_done[MEET_H].
+// The PF has queues 0 and 8. Slot 4 belongs to MEET_F and slot 5 to the PF.
+localparam int MEET_G = 1;
+localparam int MEET_F = 2;
+localparam int MEET_H = 3;
+localparam int MEET_HOLD = 280;  // extra write response latency, within the bound
+localparam int MEET_DESC_DELAY = 60;
+
+// Queues and slots of the meeting tests, set up again where a reset cleared them
+task meets_setup();
+  if (!sb.qs[0].active || sb.qs[0].flr_frozen) host.setup_queue(0, 0, 4, 1, 1, 8);
+  if (!sb.qs[8].active || sb.qs[8].flr_frozen) host.setup_queue(8, 0, 3, 1, 1, 8);
+  for (int f = MEET_G; f <= MEET_H; f++)
+    if (!sb.qs[f].active || sb.qs[f].flr_frozen) host.setup_queue(f, f, 3);
+  if (model.slot_state[4] == SLOT_EMPTY) load_slot(4, one(MEET_F));
+  if (model.slot_state[5] == SLOT_EMPTY) load_slot(5, 64'h1);
+endtask
+
+// A falling func_enable: the function's queues may end early and send no
+// interrupt from the next cycle, and the host stops reading their rings.
+// Returns the cycle in which the design samples the fall.
+function longint disable_function(int f);
+  for (int q = 0; q < 64; q++) begin
+    if (sb.qs[q].active && sb.qs[q].func == f) begin
+      sb.qs[q].freeze(cycle + 1);
+      host.consume[q]  = 0;
+      saved_consume[q] = 0;
+    end
+  end
+  ep.func_enable[f] = 0;
+  return cycle + 1;
+endfunction
+
+// Queues of f back in the scoreboard's normal rules. Jobs that the set
+// dropped leave the ring first, so the next completion is matched in order.
+function void thaw_function(int f, msl_tb_job dropped[$]);
+  foreach (dropped[i]) if (!dropped[i].done) dropped[i].dropped = 1;
+  for (int q = 0; q < 64; q++) begin
+    if (sb.qs[q].active && sb.qs[q].func == f) begin
+      sb.qs[q].flr_frozen = 0;
+      sb.qs[q].frozen_cycle = -1;
+      host.consume[q] = 1;
+    end
+  end
+endfunction
+
+// AXI requests of f whose valid first went high inside (from, to]
+function int requests_between(int f, longint from, longint to, bit fetches_only = 0);
+  int count = 0;
+  foreach (mem.log[i]) begin
+    msl_tb_burst b = mem.log[i];
+    if (b.user != f || b.shown_cycle <= from || b.shown_cycle > to) continue;
+    if (fetches_only && (b.is_write || b.id != 0)) continue;
+    count++;
+  end
+  return count;
+endfunction
+
+// The completion write of f's ring whose AW first went valid after a cycle
+function msl_tb_burst completion_after(int f, int q, longint from);
+  bit [63:0] base = cq_base_of(f, q);
+  foreach (mem.log[i]) begin
+    msl_tb_burst b = mem.log[i];
+    if (b.is_write && b.id == 0 && b.addr >= base && b.addr < base + 64'h1000 && b.shown_cycle > from)
+      return b;
+  end
+  return null;
+endfunction
+
+function bit aw_of_ring_valid(int f, int q);
+  bit [63:0] base = cq_base_of(f, q);
+  return vif.m_axi_awvalid && vif.m_axi_awid == 0 && vif.m_axi_awaddr >= base &&
+      vif.m_axi_awaddr < base + 64'h1000;
+endfunction
+
+function bit w_valid_now();
+  return vif.m_axi_wvalid;
+endfunction
+
+// The function's queue keeps its registers over a disable, its SQ head has
+// passed every job rung before the end of the set, and the slot it owns
+// stays.
+task expect_kept(int f, int q, string what);
+  host.expect_reg(qreg_addr(f, q, REG_SQ_BASE_LO), sq_base_of(f, q) & 64'hFFFF_FFFF, '1, $sformatf(
+                  "%s: SQ_BASE_LO of the disabled function", what));
+  host.expect_reg(qreg_addr(f, q, REG_CONFIG), 32'h0000_0303, '1, $sformatf(
+                  "%s: CONFIG of the disabled function", what));
+  host.expect_reg(qreg_addr(f, q, REG_STATUS), 32'(host.sq_tail[q]) | 32'h0001_0000, 32'h0001_0FFF,
+                  $sformatf("%s: SQ_HEAD past the dropped jobs", what));
+  for (int s = 4; s <= 5; s++) expect_slot(s, model.slot_status_low(s), what);
+endtask
+
+// Nothing of f goes out on the memory port while its disable waits or is in
+// service, whatever func_enable does meanwhile.
+function void check_disabled_quiet(int f, longint fall, longint set_end, string what);
+  int fetches = requests_between(f, fall + msl_tb_scoreboard::FETCH_SLACK, set_end, 1);
+  int others = requests_between(f, fall + msl_tb_scoreboard::FETCH_SLACK, set_end) - fetches;
+  if (fetches != 0)
+    msl_tb_report::error($sformatf(
+                         "%s: %0d descriptor reads of function %0d before its set ended in cycle %0d",
+                         what,
+                         fetches,
+                         f,
+                         set_end
+                         ));
+  if (others != 0)
+    msl_tb_report::error($sformatf(
+                         "%s: %0d other requests of function %0d before its set ended in cycle %0d",
+                         what,
+                         others,
+                         f,
+                         set_end
+                         ));
+endfunction
+
+// FUNC_ENABLE RISES WHILE ITS DISABLE WAITS OR IS IN SERVICE
+// Round 0 lowers func_enable of MEET_F while the set of MEET_G is in service
+// and raises it again while the disable waits. Round 1 lowers it with the FLR
+// of MEET_H in one cycle and raises it while that set is in service. In both
+// the disable is served once, the running sign of MEET_F is dropped, and jobs
+// rung meanwhile are fetched only after the set.
+task t_meet_enable_rise();
+  msl_tb_job pf_sign[$];
+  max_cycles = 300_000;
+  set_memory_latency();
+  start();
+  meets_setup();
+  pf_sign.push_back(sign_job(0, random_key(), rng.wide256()));
+  submit_staged(0, pf_sign[0], "PF sign beside the sets");
+
+  for (int round = 0; round < 2; round++) begin
+    string what = (round == 0) ? "func_enable rises while its disable waits" :
+        "func_enable rises while its disable is in service";
+    msl_tb_job dropped[$], held[$], pf_jobs[$], marker[$];
+    bit [15:0] generation[32];
+    bit [63:0] reset_mask = (round == 0) ? (one(MEET_G) | one(MEET_H)) : one(MEET_H);
+    int pulses_before = ep.sets.done_count[MEET_F];
+    longint fall, rise, set_end;
+
+    dropped.push_back(victim(sign_job(MEET_F, random_key(), rng.wide256(), 4)));
+    submit_staged(MEET_F, dropped[0], what);
+    submit_control(pf_jobs, 8, 3);
+    cycles(500);
+    slot_generations(reset_mask, generation);
+
+    if (round == 0) begin
+      completion_in_flight(MEET_G, MEET_HOLD, marker, what);
+      request_set(one(MEET_G));
+      cycles(20);
+      if (!ep.sets.in_service(MEET_G))
+        msl_tb_report::error($sformatf("%s: the set of VF %0d is not in service", what, MEET_G));
+    end else begin
+      completion_in_flight(MEET_H, MEET_HOLD, marker, what);
+    end
+    fall = disable_function(MEET_F);
+    request_set(one(MEET_H));
+    cycles(1);
+    if (round == 0 && !ep.sets.waits(MEET_F))
+      msl_tb_report::error($sformatf("%s: the disable does not wait", what));
+    if (round == 1) cycles(30);
+
+    // rung while disabled, then the rise, then rung again
+    add_control(held, MEET_F, 2);
+    host.ring(MEET_F);
+    if (round == 0 ? !ep.sets.waits(MEET_F) : !ep.sets.in_service(MEET_F))
+      msl_tb_report::error($sformatf("%s: the set ended before func_enable rose", what));
+    ep.func_enable[MEET_F] = 1;
+    rise = cycle + 1;
+    cycles(5);
+    submit_control(held, MEET_F, 1);
+
+    // The held jobs may complete and interrupt as soon as the set ends.
+    wait_flr_done(reset_mask, what);
+    set_end = ep.flr_done_cycle[MEET_H];
+    thaw_function(MEET_F, dropped);
+    msl_tb_report::info($sformatf("%s: fall %0d, rise %0d, set end %0d", what, fall, rise, set_end
+                        ));
+    cycles(300);
+    for (int f = MEET_G; f <= MEET_H; f++) begin
+      if (!reset_mask[f] || ep.flr_pending[f]) continue;
+      note_latency(f, what);
+      check_quiet_after(f, ep.flr_req_cycle[f], what);
+    end
+    check_disabled_quiet(MEET_F, fall, set_end, what);
+    if (ep.sets.done_count[MEET_F] != pulses_before)
+      msl_tb_report::error($sformatf("%s: flr_done for a falling enable", what));
+    clear_slow_memory();
+    check_after_reset(reset_mask, generation, what);
+
+    // the jobs rung meanwhile run after the set, past the dropped sign
+    host.wait_jobs(held, 50_000, $sformatf("%s: jobs rung around the rise", what));
+    foreach (held[i])
+    if (held[i].fetch_cycle >= 0 && held[i].fetch_cycle <= set_end)
+      msl_tb_report::error($sformatf(
+                           "%s: %s fetched in cycle %0d, before the set ended",
+                           what,
+                           held[i].describe(),
+                           held[i].fetch_cycle
+                           ));
+    expect_kept(MEET_F, MEET_F, what);
+    check_untouched(dropped[0], what);
+    host.wait_jobs(pf_jobs, 50_000, $sformatf("%s: PF jobs", what));
+    meets_setup();
+  end
+
+  host.wait_jobs(pf_sign, 200_000, "PF sign beside the sets");
+  if (!pf_sign[0].done || pf_sign[0].status != 8'h00)
+    msl_tb_report::error("PF sign beside the sets did not complete SUCCESS");
+  $display("MEASURE flr_done worst case, func_enable rising in a disable: %0d cycles (%s)",
+           set_worst_done, set_worst_case);
+  write_signatures("meet_enable_rise");
+  drain();
+endtask
+
+// A COMPLETION KEPT BY A DISABLE, THEN AN FLR
+// The completion write of a control job of MEET_F has its AW held when MEET_F
+// is disabled, in one set with the FLR of MEET_H. Its W beat then comes after
+// the first cycle of the set and goes out with WSTRB = 0, and the completion,
+// whose CQ slot was taken, is written again after the set. While that second
+// write is at the memory port, held at its write response (round 0), its AW
+// (round 1) or its W beat (round 2), MEET_F gets an FLR.
+localparam int KEPT_HOLD_CYCLES = 120;
+
+// W beat of a write begun before the first cycle of a set: it carries its data
+// if it was first valid by that cycle, and no byte after it. One cycle
+// either side of the edge is left open, as the cycle numbering of the
+// testbench and of the specification may differ by one there.
+function void check_set_beat(msl_tb_burst b, longint first_set_cycle, string what);
+  if (b.shown.size() != 1) begin
+    msl_tb_report::error($sformatf("%s: completion write with %0d beats", what, b.shown.size()));
+  end else if (b.shown[0] < first_set_cycle && b.strb[0] != 16'hFFFF) begin
+    msl_tb_report::error($sformatf(
+                         "%s: W beat valid in cycle %0d, before the set began in %0d, with WSTRB %h",
+                         what,
+                         b.shown[0],
+                         first_set_cycle,
+                         b.strb[0]
+                         ));
+  end else if (b.shown[0] > first_set_cycle + 1 && b.strb[0] != 16'h0) begin
+    msl_tb_report::error($sformatf(
+                         "%s: W beat first valid in cycle %0d, after the set began in %0d, with WSTRB %h",
+                         what,
+                         b.shown[0],
+                         first_set_cycle,
+                         b.strb[0]
+                         ));
+  end
+endfunction
+
+task t_meet_disable_cpl();
+  int reached = 0;
+  max_cycles = 300_000;
+  set_memory_latency();
+  start();
+  meets_setup();
+
+  for (int round = 0; round < 3; round++) begin
+    string hold_name = (round == 0) ? "write response" : (round == 1) ? "AW" : "W beat";
+    string what = $sformatf("FLR with a kept completion held at its %s", hold_name);
+    msl_tb_job kept, dropped[$];
+    msl_tb_burst first, cpl;
+    bit [15:0] generation[32];
+    longint start_cycle, fall, set_end, wait_start, request, first_set_cycle;
+    int pulses_before;
+    bit usable = 1;
+
+    // the completion begun, its AW held, when the disable arrives
+    slot_generations(one(MEET_H), generation);
+    start_cycle = cycle;
+    mem.aw_ready_pct = 0;
+    kept = control_job(MEET_F, MEET_F);
+    kept.cpl_rule = msl_tb_job::CPL_OPTIONAL;
+    host.submit(MEET_F, kept);
+    wait_start = cycle;
+    while (!aw_of_ring_valid(MEET_F, MEET_F) && cycle - wait_start < 2000) cycles(1);
+    if (!aw_of_ring_valid(MEET_F, MEET_F))
+      msl_tb_report::error($sformatf("%s: no completion write of the control job", what));
+    fall = disable_function(MEET_F);
+    request_set(one(MEET_H));
+    cycles(20);
+    mem.aw_ready_pct = 100;
+    wait_start = cycle;
+    do begin
+      cycles(1);
+      first = completion_after(MEET_F, MEET_F, start_cycle);
+    end while ((first == null || first.done_cycle == 0) && cycle - wait_start < 1000);
+
+    // the hold, in place before the set can end
+    case (round)
+      0: mem.add_slow_write(cq_base_of(MEET_F, MEET_F), cq_base_of(MEET_F, MEET_F) + 64'h1000, 250);
+      1: mem.aw_ready_pct = 0;
+      default: mem.w_ready_pct = 0;
+    endcase
+    wait_flr_done(one(MEET_H), what);
+    set_end = ep.flr_done_cycle[MEET_H];
+    if (first == null || first.done_cycle == 0) begin
+      msl_tb_report::error($sformatf("%s: the first completion write got no response", what));
+      usable = 0;
+    end else begin
+      msl_tb_report::info($sformatf(
+                          "%s: first write AW valid %0d, W valid %0d WSTRB %h, response %0d, fall %0d, set end %0d",
+                          what,
+                          first.shown_cycle,
+                          (first.shown.size() > 0) ? first.shown[0] : -1,
+                          (first.strb.size() > 0) ? first.strb[0] : 16'hx,
+                          first.done_cycle,
+                          fall,
+                          set_end
+                          ));
+      if (first.done_cycle > set_end)
+        msl_tb_report::error($sformatf(
+                             "%s: the set ended before its completion write's response", what));
+      check_set_beat(first, fall + 1, $sformatf("%s, first write", what));
+      if (first.strb.size() > 0 && first.strb[0] != 16'h0) usable = 0;
+      cpl = completion_after(MEET_F, MEET_F, first.shown_cycle);
+      if (cpl != null && cpl.shown_cycle <= set_end)
+        msl_tb_report::error($sformatf(
+                             "%s: the completion was begun again before the set ended", what));
+    end
+
+    // the kept completion at the memory port
+    wait_start = cycle;
+    if (usable) begin
+      case (round)
+        0:
+        while (completion_after(
+            MEET_F, MEET_F, first.shown_cycle
+        ) == null && cycle - wait_start < 600)
+        cycles(1);
+        1: while (!aw_of_ring_valid(MEET_F, MEET_F) && cycle - wait_start < 600) cycles(1);
+        default:
+        while (!(completion_after(
+            MEET_F, MEET_F, first.shown_cycle
+        ) != null && w_valid_now()) && cycle - wait_start < 600)
+        cycles(1);
+      endcase
+    end
+    // A zero-strobed completion took its CQ slot, so the ring has a hole
+    // unless the completion is written again. The next completion of the
+    // ring shows where the block's tail went.
+    if (!usable || cycle - wait_start >= 600) begin
+      if (usable)
+        msl_tb_report::error($sformatf(
+                             "%s: the completion of %s, whose write was begun before the set and went out with WSTRB 0, was not written after the set",
+                             what,
+                             kept.describe()
+                             ));
+      else msl_tb_report::info($sformatf("%s: the completion was written before the set", what));
+      mem.aw_ready_pct = 100;
+      mem.w_ready_pct  = 100;
+      clear_slow_memory();
+      thaw_function(MEET_F, dropped);
+      kept.dropped = 1;
+      ep.func_enable[MEET_F] = 1;
+      check_after_reset(one(MEET_H), generation, what);
+      meets_setup();
+      begin
+        msl_tb_job after[$];
+        submit_control(after, MEET_F, 1);
+        host.wait_jobs(after, 50_000, $sformatf("%s: next job of the ring", what));
+      end
+      continue;
+    end
+    reached++;
+
+    // the FLR, after the completion was begun again
+    slot_generations(one(MEET_F), generation);
+    pulses_before = ep.sets.done_count[MEET_F];
+    request_set(one(MEET_F));
+    request = cycle + 1;
+    first_set_cycle = request + 1;
+    cycles(KEPT_HOLD_CYCLES);
+    mem.aw_ready_pct = 100;
+    mem.w_ready_pct  = 100;
+    wait_flr_done(one(MEET_F), what);
+    cycles(300);
+    cpl = completion_after(MEET_F, MEET_F, first.shown_cycle);
+    if (cpl == null) begin
+      msl_tb_report::error($sformatf("%s: the completion write left the log", what));
+    end else begin
+      msl_tb_report::info($sformatf(
+                          "%s: second write AW valid %0d accepted %0d, W valid %0d WSTRB %h, response %0d, FLR sampled %0d, flr_done %0d",
+                          what,
+                          cpl.shown_cycle,
+                          cpl.accept_cycle,
+                          (cpl.shown.size() > 0) ? cpl.shown[0] : -1,
+                          (cpl.strb.size() > 0) ? cpl.strb[0] : 16'hx,
+                          cpl.done_cycle,
+                          request,
+                          ep.flr_done_cycle[MEET_F]
+                          ));
+      if (cpl.done_cycle <= 0 || cpl.done_cycle > ep.flr_done_cycle[MEET_F])
+        msl_tb_report::error($sformatf("%s: flr_done before the completion's write response", what
+                             ));
+      check_set_beat(cpl, first_set_cycle, what);
+      if (cpl.shown.size() == 1 && cpl.strb[0] == 16'hFFFF && !kept.done)
+        msl_tb_report::error($sformatf("%s: the completion carried no job of the ring", what));
+    end
+    if (ep.sets.done_count[MEET_F] - pulses_before != 1)
+      msl_tb_report::error(
+          $sformatf("%s: %0d flr_done pulses", what, ep.sets.done_count[MEET_F] - pulses_before));
+    note_latency(MEET_F, what);
+    check_quiet_after(MEET_F, request, what);
+    if (requests_between(
+            MEET_F, fall + msl_tb_scoreboard::FETCH_SLACK, ep.flr_done_cycle[MEET_F], 1
+        ) != 0)
+      msl_tb_report::error($sformatf("%s: descriptor read of the disabled function", what));
+    clear_slow_memory();
+    check_after_reset(one(MEET_F) | one(MEET_H), generation, what);
+    kept.dropped = 1;
+    ep.func_enable[MEET_F] = 1;
+    meets_setup();
+    begin
+      msl_tb_job after[$];
+      submit_control(after, MEET_F, 2);
+      submit_control(after, 0, 2);
+      host.wait_jobs(after, 50_000, $sformatf("%s: after the reset", what));
+    end
+  end
+  $display("MEASURE kept completions reached by the FLR: %0d of 3", reached);
+  if (reached == 0)
+    msl_tb_report::error(
+        "no round kept a completion over the disable, the FLR case was not reached");
+  $display("MEASURE flr_done worst case with a kept completion: %0d cycles (%s)", set_worst_done,
+           set_worst_case);
+  drain();
+endtask
+
+// TAMPER DURING A DISABLE
+// Round 0 raises tamper while the disable of MEET_F waits behind the set of
+// MEET_G, round 1 while it is in service with the FLR of MEET_H. The running
+// sign of MEET_F is dropped without a completion, the PF's jobs end by the
+// tamper rule, every slot is zeroized, and MEET_F keeps its ring.
+task t_meet_disable_tamper();
+  max_cycles = 300_000;
+  set_memory_latency();
+  start();
+  meets_setup();
+
+  for (int round = 0; round < 2; round++) begin
+    string what = (round == 0) ? "tamper while a disable waits" : "tamper while a disable is in service";
+    msl_tb_job dropped[$], pf_jobs[$], marker[$], after[$], maybe[$];
+    bit [7:0] own[$];
+    int own_first[$];
+    bit [15:0] generation[32];
+    bit [63:0] reset_mask = (round == 0) ? (one(MEET_G) | one(MEET_H)) : one(MEET_H);
+    longint fall, raised_at, set_end;
+    int taken;
+
+    dropped.push_back(victim(sign_job(MEET_F, random_key(), rng.wide256(), 4)));
+    submit_staged(MEET_F, dropped[0], what);
+    pf_jobs.push_back(sign_job(0, random_key(), rng.wide256()));
+    submit_staged(0, pf_jobs[0], what);
+    submit_control(pf_jobs, 8, 2);
+    cycles(300);
+    foreach (pf_jobs[i]) begin
+      own_first.push_back(own.size());
+      foreach (pf_jobs[i].allowed[k]) own.push_back(pf_jobs[i].allowed[k]);
+      if (!pf_jobs[i].allows(8'h0E)) pf_jobs[i].allowed.push_back(8'h0E);
+    end
+    own_first.push_back(own.size());
+    slot_generations(64'h1, generation);
+
+    if (round == 0) begin
+      completion_in_flight(MEET_G, MEET_HOLD, marker, what);
+      request_set(one(MEET_G));
+      cycles(2);
+
+      // a job of MEET_F whose descriptor returns while its disable waits
+      mem.add_slow(sq_base_of(MEET_F, MEET_F), sq_base_of(MEET_F, MEET_F) + 64'h1000,
+                   MEET_DESC_DELAY);
+      maybe.push_back(control_job(MEET_F, MEET_F));
+      maybe[0].allowed.delete();
+      maybe[0].allowed.push_back(8'h0E);
+      maybe[0].cpl_rule = msl_tb_job::CPL_OPTIONAL;
+      host.submit(MEET_F, maybe[0]);
+      wait_until_fetched(maybe[0], what);
+    end else begin
+      completion_in_flight(MEET_H, MEET_HOLD, marker, what);
+    end
+    fall = disable_function(MEET_F);
+    request_set(one(MEET_H));
+    cycles((round == 0) ? 10 : 30);
+    if (round == 0 ? !ep.sets.waits(MEET_F) : !ep.sets.in_service(MEET_F))
+      msl_tb_report::error($sformatf("%s: the disable is not where the test needs it", what));
+    ep.tamper = 1;
+    model.tamper = 1;
+    raised_at = cycle;
+
+    wait_flr_done(reset_mask, what);
+    set_end = ep.flr_done_cycle[MEET_H];
+    host.wait_jobs(pf_jobs, 20_000, $sformatf("%s: PF jobs", what));
+    foreach (pf_jobs[i]) begin
+      bit [7:0] mine[$];
+      for (int k = own_first[i]; k < own_first[i+1]; k++) mine.push_back(own[k]);
+      check_tamper_rule(pf_jobs[i], mine, raised_at, what);
+    end
+    cycles(300);
+    for (int f = MEET_G; f <= MEET_H; f++) begin
+      if (!reset_mask[f] || ep.flr_pending[f]) continue;
+      note_latency(f, what);
+      check_quiet_after(f, ep.flr_req_cycle[f], what);
+    end
+    check_disabled_quiet(MEET_F, fall, set_end, what);
+    if (maybe.size() > 0 && maybe[0].done)
+      msl_tb_report::info(
+          $sformatf(
+          "%s: the job ended in the wait was written %s", what, status_name(maybe[0].status)));
+
+    // every slot is zeroized, the slot jobs wait for tamper to fall
+    host.expect_reg(reg_addr(0, REG_BLOCK_STATUS), 32'h3, 32'h3, $sformatf("%s: BLOCK_STATUS", what
+                    ));
+    for (int s = 0; s < 32; s++) model.zeroize(s);
+    for (int s = 0; s < 32; s++) begin
+      bit [15:0] now;
+      expect_slot(s, 16'h0, $sformatf("%s: with tamper high", what));
+      if (generation[s] == 16'hFFFF) continue;
+      slot_generation(s, now);
+      if (now == generation[s])
+        msl_tb_report::error($sformatf("%s: generation of SLOT_STATUS[%0d] unchanged", what, s));
+    end
+    wait_key_idle(taken);
+    clear_slow_memory();
+    ep.tamper = 0;
+    model.tamper = 0;
+    cycles(2);
+    check_after_reset(reset_mask, generation, what);
+
+    // the disabled function keeps its ring and runs again
+    ep.func_enable[MEET_F] = 1;
+    thaw_function(MEET_F, dropped);
+    foreach (maybe[i]) if (!maybe[i].done) maybe[i].dropped = 1;
+    submit_control(after, MEET_F, 2);
+    host.wait_jobs(after, 50_000, $sformatf("%s: after tamper", what));
+    expect_kept(MEET_F, MEET_F, what);
+    check_untouched(dropped[0], what);
+    meets_setup();
+  end
+  $display("MEASURE flr_done worst case with tamper in a disable: %0d cycles (%s)", set_worst_done,
+           set_worst_case);
+  drain();
+endtask
+
+// KEY_LOAD AND A SET
+// RSA-2048 loads are long enough to be caught while the program computes.
+localparam int MEET_LOAD_SLOT = 9;
+localparam int MEET_LATE_SLOT = 10;
+localparam int MEET_DISABLE_SLOT = 11;
+
+function msl_tb_job rsa_load_job(int slot, msl_tb_rsa_key key, bit [63:0] owner);
+  byte_queue_t in_bytes = key.load_bytes();
+  bit [63:0] in_addr = host.alloc(0, in_bytes.size());
+  msl_tb_job job = new();
+  job.desc =
+      make_desc(8'h08, key.size, 0, slot, 32'(rng.next()), in_addr, in_bytes.size(), 64'h0, 0);
+  job.desc.owner_mask = owner;
+  foreach (in_bytes[i]) mem.poke(in_addr + 64'(i), in_bytes[i]);
+  return job;
+endfunction
+
+// The load has read its key material and computes its constants.
+task wait_computing(msl_tb_job job, string what);
+  longint start_wait = cycle;
+  wait_until_staged(job, what);
+  while (mem.reads_open(
+      job.desc.in_addr, job.desc.in_addr + 64'(job.desc.in_len)
+  ) != 0 && cycle - start_wait < 20_000)
+    cycles(1);
+  cycles(500);
+  if (job.done) msl_tb_report::error($sformatf("%s: KEY_LOAD completed before the set", what));
+endtask
+
+// SLOT_STATUS read in the first cycle after a flr_done pulse
+task slot_at_done(int f, int slot, bit [15:0] low, string what);
+  msl_tb_axil_req reqs[$];
+  reqs.push_back(read_req(reg_addr(0, REG_SLOT_STATUS + 4 * slot)));
+  send_from(reqs, ep.flr_done_cycle[f] + 1, what);
+  check_read(reqs[0], 32'(low), 32'h0000_00F3, $sformatf(
+             "%s: SLOT_STATUS[%0d] in the first cycle after flr_done[%0d]", what, slot, f));
+endtask
+
+task t_meet_key_load();
+  msl_tb_rsa_key key;
+  msl_tb_job jobs[$];
+  bit [15:0] generation[32];
+  string what;
+  max_cycles = 2_000_000;
+  set_memory_latency();
+  start();
+  key = rsa_key("rsa2048");
+  meets_setup();
+
+  // the PF's own load and an FLR of the PF
+  what = "KEY_LOAD of the PF and an FLR of the PF";
+  jobs.delete();
+  jobs.push_back(victim(rsa_load_job(MEET_LOAD_SLOT, key, 64'h1 | one(MEET_F))));
+  host.submit(0, jobs[0]);
+  wait_computing(jobs[0], what);
+  expect_slot(MEET_LOAD_SLOT, 16'h0002, $sformatf("%s: while loading", what));
+  slot_generations(64'h1, generation);
+  hold_register_port();
+  request_set(64'h1);
+  wait_flr_done(64'h1, what);
+  slot_at_done(0, MEET_LOAD_SLOT, 16'h0, what);
+  release_register_port();
+  note_latency(0, what);
+  cycles(300);
+  check_quiet_after(0, ep.flr_req_cycle[0], what);
+  check_after_reset(64'h1, generation, what);
+  for (int q = 0; q < 64; q++) sb.qs[q].active = 0;
+  meets_setup();
+  cycles(2000);
+  expect_slot(MEET_LOAD_SLOT, 16'h0, $sformatf("%s: after the dropped job's program length", what));
+
+  // the PF's own load and a falling func_enable of the PF, seen through the
+  // FLR of MEET_H in the same set
+  what = "KEY_LOAD of the PF and a falling func_enable of the PF";
+  jobs.delete();
+  jobs.push_back(victim(rsa_load_job(MEET_LOAD_SLOT, key, 64'h1)));
+  host.submit(0, jobs[0]);
+  wait_computing(jobs[0], what);
+  slot_generations(one(MEET_H), generation);
+  hold_register_port();
+  void'(disable_function(0));
+  request_set(one(MEET_H));
+  wait_flr_done(one(MEET_H), what);
+  slot_at_done(MEET_H, MEET_LOAD_SLOT, 16'h0, what);
+  release_register_port();
+  note_latency(MEET_H, what);
+  cycles(300);
+  check_quiet_after(MEET_H, ep.flr_req_cycle[MEET_H], what);
+  check_after_reset(one(MEET_H), generation, what);
+  host.expect_reg(reg_addr(0, REG_QUEUE_BIND + 4 * 8), 32'h0008_0100, '1, $sformatf(
+                  "%s: QUEUE_BIND of a PF queue", what));
+  host.expect_reg(qreg_addr(0, 0, REG_CONFIG), 32'h0000_0304, '1, $sformatf(
+                  "%s: CONFIG of a PF queue", what));
+  thaw_function(0, jobs);
+  ep.func_enable[0] = 1;
+  cycles(2000);
+  expect_slot(MEET_LOAD_SLOT, 16'h0, $sformatf("%s: after the dropped job's program length", what));
+  meets_setup();
+
+  // a PF load with MEET_F in its mask and an FLR of MEET_F: the slot is empty
+  // at flr_done, the load runs on and ends KEY_REVOKED, and a new load of
+  // the slot made after flr_done takes it
+  what = "KEY_LOAD for a VF and an FLR of that VF";
+  begin
+    msl_tb_job revoked[$], reload[$], signs[$];
+    bit [255:0] d = random_key();
+    jobs.delete();
+    revoked.push_back(rsa_load_job(MEET_LOAD_SLOT, key, 64'h1 | one(MEET_F)));
+    revoked[0].allowed.push_back(8'h0D);
+    model.load_reserved(MEET_LOAD_SLOT, 64'h1 | one(MEET_F));
+    host.submit(0, revoked[0]);
+    wait_computing(revoked[0], what);
+    slot_generations(one(MEET_F), generation);
+    hold_register_port();
+    request_set(one(MEET_F));
+    wait_flr_done(one(MEET_F), what);
+    slot_at_done(MEET_F, MEET_LOAD_SLOT, 16'h0, what);
+    release_register_port();
+    note_latency(MEET_F, what);
+    if (revoked[0].done)
+      msl_tb_report::info($sformatf("%s: KEY_REVOKED written before flr_done", what));
+    check_after_reset(one(MEET_F), generation, what);
+
+    // a P-256 load onto the slot from the other PF queue, while the first runs
+    if (revoked[0].done)
+      msl_tb_report::error($sformatf(
+                           "%s: the cancelled load ended before the slot was loaded again", what));
+    key_load(8, MEET_LOAD_SLOT, d, one(MEET_F) | 64'h1, 8'h00, 0);
+    reload.push_back(sb.qs[8].jobs[sb.qs[8].jobs.size()-1]);
+    reload[0].allowed.push_back(8'h05);
+    cycles(300);
+    check_quiet_after(MEET_F, ep.flr_req_cycle[MEET_F], what);
+    host.wait_jobs(reload, 400_000, $sformatf("%s: the new load", what));
+    if (reload[0].done && reload[0].status != 8'h00)
+      msl_tb_report::error($sformatf(
+                           "%s: a KEY_LOAD onto slot %0d, empty since flr_done[%0d] in cycle %0d, fetched in cycle %0d, ended %s while the cancelled load ran on",
+                           what,
+                           MEET_LOAD_SLOT,
+                           MEET_F,
+                           ep.flr_done_cycle[MEET_F],
+                           reload[0].fetch_cycle,
+                           status_name(
+                               reload[0].status
+                           )
+                           ));
+    host.wait_jobs(revoked, 400_000, $sformatf("%s: the cancelled load", what));
+    if (revoked[0].done && revoked[0].cpl_cycle > ep.flr_done_cycle[MEET_F])
+      msl_tb_report::info($sformatf(
+                          "%s: KEY_REVOKED written %0d cycles after flr_done",
+                          what,
+                          revoked[0].cpl_cycle - ep.flr_done_cycle[MEET_F]
+                          ));
+    model.load_done(MEET_LOAD_SLOT, d, reload[0].done && reload[0].status == 8'h00);
+    expect_slot(MEET_LOAD_SLOT, model.slot_status_low(MEET_LOAD_SLOT), $sformatf(
+                "%s: slot after the new load", what));
+
+    // once the cancelled load has ended, the slot takes a load in any case
+    if (model.slot_state[MEET_LOAD_SLOT] == SLOT_EMPTY) begin
+      d = random_key();
+      key_load(8, MEET_LOAD_SLOT, d, one(MEET_F) | 64'h1, 8'h00);
+      expect_slot(MEET_LOAD_SLOT, 16'h0011, $sformatf(
+                  "%s: slot loaded after the cancelled load ended", what));
+    end
+    meets_setup();
+    signs.push_back(sign_job(MEET_F, 0, rng.wide256(), MEET_LOAD_SLOT));
+    host.submit(MEET_F, signs[0]);
+    host.wait_jobs(signs, 200_000, $sformatf("%s: sign on the new key", what));
+  end
+
+  // a reservation made while the set of MEET_F is in service is served as usual
+  what = "KEY_LOAD for a VF decoded while its FLR is in service";
+  begin
+    msl_tb_job late[$], marker[$];
+    bit [255:0] d = random_key();
+    completion_in_flight(MEET_F, MEET_HOLD, marker, what);
+    slot_generations(one(MEET_F), generation);
+    request_set(one(MEET_F));
+    cycles(20);
+    if (!ep.sets.in_service(MEET_F))
+      msl_tb_report::error($sformatf("%s: the set is not in service", what));
+    key_load(8, MEET_LATE_SLOT, d, one(MEET_F), 8'h00, 0);
+    late.push_back(sb.qs[8].jobs[sb.qs[8].jobs.size()-1]);
+    wait_until_fetched(late[0], what);
+    if (!ep.sets.in_service(MEET_F))
+      msl_tb_report::error($sformatf("%s: the set ended before the load was fetched", what));
+    wait_flr_done(one(MEET_F), what);
+    note_latency(MEET_F, what);
+    host.wait_jobs(late, 50_000, what);
+    model.load_done(MEET_LATE_SLOT, d, late[0].done && late[0].status == 8'h00);
+    cycles(300);
+    check_quiet_after(MEET_F, ep.flr_req_cycle[MEET_F], what);
+    clear_slow_memory();
+    // The slot was reserved after the set began, so the FLR leaves it. Its
+    // owner is kept out of the model while the reset is checked.
+    expect_slot(MEET_LATE_SLOT, 16'h0011, $sformatf("%s: slot after flr_done", what));
+    model.slot_owner[MEET_LATE_SLOT] = 0;
+    check_after_reset(one(MEET_F), generation, what);
+    model.slot_owner[MEET_LATE_SLOT] = one(MEET_F);
+    meets_setup();
+  end
+
+  // a falling func_enable of a VF in the mask neither cancels the load nor
+  // clears the slot
+  what = "KEY_LOAD for a VF and a falling func_enable of that VF";
+  begin
+    msl_tb_job load[$], none[$];
+    load.push_back(rsa_load_job(MEET_DISABLE_SLOT, key, one(MEET_F)));
+    load[0].allowed.push_back(8'h00);
+    model.load_reserved(MEET_DISABLE_SLOT, one(MEET_F));
+    host.submit(0, load[0]);
+    wait_computing(load[0], what);
+    slot_generations(one(MEET_H), generation);
+    void'(disable_function(MEET_F));
+    request_set(one(MEET_H));
+    wait_flr_done(one(MEET_H), what);
+    note_latency(MEET_H, what);
+    expect_slot(MEET_DISABLE_SLOT, 16'h0002, $sformatf("%s: at the end of the set", what));
+    host.wait_jobs(load, 400_000, what);
+    model.load_done_size(MEET_DISABLE_SLOT, key.size, load[0].done && load[0].status == 8'h00);
+    expect_slot(MEET_DISABLE_SLOT, 16'h0051, $sformatf("%s: after the load", what));
+    check_after_reset(one(MEET_H), generation, what);
+    thaw_function(MEET_F, none);
+    ep.func_enable[MEET_F] = 1;
+    meets_setup();
+  end
+
+  begin
+    msl_tb_job after[$];
+    submit_control(after, MEET_F, 2);
+    submit_control(after, 0, 2);
+    host.wait_jobs(after, 50_000, "after the loads");
+  end
+  $display("MEASURE flr_done worst case with KEY_LOAD in a set: %0d cycles (%s)", set_worst_done,
+           set_worst_case);
+  write_signatures("meet_key_load");
+  drain();
+endtask
+
+// THE LONGEST SET
+// The case of the set-time derivation: every burst at the 300-cycle bound, as
+// many reads and writes outstanding as the block issues, the victim's RSA-4096
+// result being sent when its FLR arrives, and the key store full of the
+// victim's keys, so the zeroization sweeps all of it. Four RSA-4096 jobs
+// start together, the victim's last, and their results are written at the
+// bound. Behind them wait an RSA-4096 KEY_LOAD of the PF, whose key material
+// is read in many bursts when a context frees, and control jobs whose
+// descriptor reads and completion writes fill the port.
+localparam int LONG_VICTIM = 3;
+localparam int LONG_OTHER = 9;
+localparam int LONG_BOUND = 300;
+localparam int LONG_DERIVED = 935;
+localparam int LONG_BUDGET = 999;
+localparam int LONG_LOAD_SLOT = 31;
+
+function int open_at(bit is_write, longint at);
+  int count = 0;
+  foreach (mem.log[i]) begin
+    msl_tb_burst b = mem.log[i];
+    if (b.is_write != is_write || b.accept_cycle > at) continue;
+    if (b.done_cycle == 0 || b.done_cycle > at) count++;
+  end
+  return count;
+endfunction
+
+// Cycles from AxVALID to the last beat or the response, the most of any burst
+// issued from a cycle on. With net set, cycles in which a write waited for
+// beats the block had not offered, and in which the block did not take an
+// offered read beat, are not counted.
+function int slowest_burst(bit is_write, longint from, bit net);
+  int worst = 0;
+  foreach (mem.log[i]) begin
+    msl_tb_burst b = mem.log[i];
+    int taken, idle;
+    if (b.is_write != is_write || b.done_cycle == 0 || b.shown_cycle < from) continue;
+    taken = int'(b.done_cycle - 1 - b.shown_cycle);
+    if (net && is_write && b.data_cycle > 0) begin
+      idle = int'(b.data_cycle - 1 - b.shown_cycle) - (b.len + 1);
+      if (idle > 0) taken -= idle;
+    end
+    if (net && !is_write) taken -= b.stalled;
+    if (taken > worst) worst = taken;
+  end
+  return worst;
+endfunction
+
+task t_longest_set();
+  msl_tb_rsa_key key, load_key;
+  msl_tb_job victims[$], others[$], controls[$], loads[$];
+  num_t results[$];
+  bit [15:0] generation[32];
+  int queues[4] = '{8, 12, 13, 20};
+  int trigger = 0;
+  longint request, first_cycle, bound_from;
+  int set_cycles, reads_at, writes_at;
+  string what = "longest set";
+  void'($value$plusargs("LONGEST_TRIGGER=%d", trigger));
+  max_cycles = 1_000_000;
+  start();
+  key = rsa_key("rsa4095");
+  load_key = rsa_key("rsa4095");
+  host.setup_queue(0, 0, 4, 1, 1, 8);
+  host.setup_queue(8, 0, 4, 1, 1, 8);
+  for (int q = 12; q <= 15; q++) host.setup_queue(q, LONG_OTHER, 4, 1, 1, 8);
+  host.setup_queue(20, LONG_VICTIM, 3);
+  host.setup_queue(21, LONG_VICTIM, 3);
+  for (int s = 0; s < 32; s++) if (s != LONG_LOAD_SLOT) load_slot(s, one(LONG_VICTIM) | 64'h1);
+  slot_generations(one(LONG_VICTIM), generation);
+
+  // four jobs start together, the victim's staged last, then one more
+  // round that stages into the second contexts
+  for (int k = 0; k < 4; k++) begin
+    num_t result;
+    msl_tb_job job = long_job(queues[k], key, result);
+    if (k == 3) begin
+      victims.push_back(victim(job));
+    end else begin
+      others.push_back(job);
+      results.push_back(result);
+    end
+    host.put_desc(queues[k], job);
+  end
+  foreach (queues[k]) host.ring(queues[k]);
+  for (int k = 0; k < 4; k++) begin
+    num_t result;
+    int q = (k == 3) ? 21 : queues[k];
+    msl_tb_job job = long_job(q, key, result);
+    if (k == 3) begin
+      victims.push_back(victim(job));
+    end else begin
+      others.push_back(job);
+      results.push_back(result);
+    end
+    host.submit(q, job);
+  end
+  foreach (victims[i]) wait_until_staged(victims[i], what);
+
+  // the KEY_LOAD waits for a context, then the memory goes to the bound
+  loads.push_back(rsa_load_job(LONG_LOAD_SLOT, load_key, 64'h1));
+  loads[0].allowed.push_back(8'h00);
+  model.load_reserved(LONG_LOAD_SLOT, 64'h1);
+  host.submit(0, loads[0]);
+  while (cycle < victims[0].first_stage_cycle + 64_000) cycles(100);
+  mem.bound  = LONG_BOUND;
+  bound_from = cycle;
+  while (others[0].first_result_cycle < 0 && cycle < bound_from + 20_000) cycles(1);
+  for (int q = 14; q <= 15; q++) submit_control(controls, q, 8);
+
+  // the FLR once the victim's result write is out
+  while (victims[0].first_result_cycle < 0 && cycle < bound_from + 20_000) cycles(1);
+  if (victims[0].first_result_cycle < 0)
+    msl_tb_report::error($sformatf("%s: the victim wrote no result", what));
+  cycles(trigger);
+  request_set(one(LONG_VICTIM));
+  request = cycle + 1;
+  first_cycle = request + 1;
+  wait_flr_done(one(LONG_VICTIM), what);
+  cycles(400);
+  $display(
+      "MEASURE longest set: the victim's first result write accepted in cycle %0d, FLR sampled in %0d",
+      victims[0].first_result_cycle, request);
+  reads_at   = open_at(0, first_cycle);
+  writes_at  = open_at(1, first_cycle);
+  set_cycles = int'(ep.flr_done_cycle[LONG_VICTIM] - first_cycle);
+  $display(
+      "MEASURE longest set: %0d cycles from its first cycle to flr_done (derived %0d, budget %0d), flr_done %0d cycles after flr_req",
+      set_cycles, LONG_DERIVED, LONG_BUDGET, ep.flr_latency[LONG_VICTIM]);
+  $display(
+      "MEASURE longest set: %0d reads and %0d writes outstanding in its first cycle, most outstanding %0d reads and %0d writes",
+      reads_at, writes_at, mem.max_rd_seen, mem.max_wr_seen);
+  $display(
+      "MEASURE longest set: slowest read %0d and write %0d cycles from AxVALID (bound %0d), %0d and %0d without the cycles the block held back",
+      slowest_burst(0, bound_from, 0), slowest_burst(1, bound_from, 0), LONG_BOUND, slowest_burst(
+      0, bound_from, 1), slowest_burst(1, bound_from, 1));
+  if (set_cycles > LONG_BUDGET)
+    msl_tb_report::error($sformatf(
+                         "%s: the set took %0d cycles, budget %0d", what, set_cycles, LONG_BUDGET));
+  check_quiet_after(LONG_VICTIM, request, what);
+  mem.bound = 0;
+  check_after_reset(one(LONG_VICTIM), generation, what);
+
+  // the other jobs complete with their results
+  host.wait_jobs(others, 400_000, $sformatf("%s: other functions", what));
+  host.wait_jobs(controls, 50_000, $sformatf("%s: control jobs", what));
+  host.wait_jobs(loads, 400_000, $sformatf("%s: KEY_LOAD of the PF", what));
+  model.load_done_size(LONG_LOAD_SLOT, load_key.size, loads[0].done && loads[0].status == 8'h00);
+  expect_slot(LONG_LOAD_SLOT, model.slot_status_low(LONG_LOAD_SLOT), what);
+  foreach (others[i]) begin
+    byte_queue_t out_bytes;
+    if (!others[i].done || others[i].status != 8'h00) continue;
+    for (int b = 0; b < 512; b++) out_bytes.push_back(mem.peek(others[i].desc.out_addr + 64'(b)));
+    if (get_be(out_bytes, 0, 512) != results[i])
+      msl_tb_report::error($sformatf(
+                           "%s: RSA_PUBLIC result of %s differs", what, others[i].describe()));
+  end
+  drain();
+endtask
