@@ -53,10 +53,10 @@ class msl_tb_axi_mem;
   int unsigned wr_lat_max = 2;
   bit reorder = 0;
   bit check_owner = 1;
-  // With a bound set, every burst is answered as late as the bound of the
-  // function reset section allows. A read's last beat and a write's response
-  // come that many cycles after AxVALID, and a write adds the cycles it
-  // waited for beats the block had not yet offered.
+  // With a bound set, every burst is answered about as late as a memory with
+  // that bound may answer. A read's last beat and a write's response come
+  // that many cycles after AxVALID, and a write adds the cycles it waited for
+  // beats the block had not yet offered.
   int unsigned bound = 0;
   bit trace;
 
@@ -295,10 +295,11 @@ class msl_tb_axi_mem;
       b.shown_cycle = s_arshown;
       b.ready_cycle = cycle + longint'(rng.range(rd_lat_min, rd_lat_max)) +
           longint'(slow_extra(s_araddr));
-      if (bound > 0) b.ready_cycle = bound_read_ready(b);
+      if (bound > 0) b.ready_cycle = b.shown_cycle + longint'(bound);
       b.resp = match_error(b.addr, b.len, 0);
       check_request(b);
       rd_q[b.id].push_back(b);
+      if (bound > 0) bound_reads();
       outstanding_rd++;
       if (outstanding_rd > max_rd_seen) max_rd_seen = outstanding_rd;
       if (outstanding_rd > 16)
@@ -402,17 +403,30 @@ class msl_tb_axi_mem;
   endfunction
 
   // BURSTS AT THE BOUND
-  // Read data returns in request order, so a read starts early enough for the
-  // beats still owed to older reads to go first. Two cycles are allowed for
-  // each beat, because the block need not take a beat in every cycle. Valid
-  // is raised in the cycle after ready_cycle and the handshake is seen one
-  // cycle later, hence the 2.
-  function longint bound_read_ready(msl_tb_burst b);
-    longint ready;
-    int ahead = 0;
-    for (int i = 0; i < 16; i++) foreach (rd_q[i][k]) ahead += rd_q[i][k].len + 1 - rd_q[i][k].beat;
-    ready = b.shown_cycle + longint'(bound) - 2 * longint'(b.len + 1 + ahead) - 2;
-    return (ready > b.accept_cycle) ? ready : b.accept_cycle;
+  // Read data returns in request order, so each new read moves the start of
+  // the older ones earlier where its own beats would otherwise come too late.
+  // The reads are planned newest first, each ending by its own bound and
+  // before the next one starts, with two cycles a beat because the block need
+  // not take a beat in every cycle. Valid is raised in the cycle after
+  // ready_cycle and the handshake is seen one cycle later, hence the 2.
+  function void bound_reads();
+    msl_tb_burst open[$];
+    longint next_start = 0;
+    for (int i = 0; i < 16; i++) foreach (rd_q[i][k]) open.push_back(rd_q[i][k]);
+    for (int i = 1; i < open.size(); i++)
+    for (int k = i; k > 0 && open[k].seq < open[k-1].seq; k--) begin
+      msl_tb_burst swap = open[k];
+      open[k]   = open[k-1];
+      open[k-1] = swap;
+    end
+    for (int k = open.size() - 1; k >= 0; k--) begin
+      longint finish = open[k].shown_cycle + longint'(bound) - 2;
+      longint start;
+      if (k < open.size() - 1 && finish > next_start) finish = next_start;
+      start = finish - 2 * longint'(open[k].len + 1 - open[k].beat);
+      if (start < open[k].ready_cycle) open[k].ready_cycle = start;
+      next_start = start;
+    end
   endfunction
 
   function longint bound_write_ready(msl_tb_burst b);

@@ -219,7 +219,7 @@ class msl_tb_tests extends msl_tb_env;
     if (expected == 8'h00) model.load_done(slot, d, job.status == 8'h00);
   endtask
 
-  // KEY_TYPE of a LOADING slot is left open by the specification.
+  // KEY_TYPE of a LOADING slot is not defined, so it is not compared.
   task expect_slot(int slot, bit [15:0] low, string what);
     bit [31:0] mask = low[1] ? 32'h0000_0003 : 32'h0000_00F3;
     host.expect_reg(reg_addr(0, REG_SLOT_STATUS + 4 * slot), 32'(low), mask, $sformatf(

@@ -783,7 +783,7 @@ task t_meet_key_load();
 endtask
 
 // THE LONGEST SET
-// The case of the set-time derivation: every burst at the 300-cycle bound, as
+// The worst case of a reset set: every burst at the 300-cycle bound, as
 // many reads and writes outstanding as the block issues, the victim's RSA-4096
 // result being sent when its FLR arrives, and the key store full of the
 // victim's keys, so the zeroization sweeps all of it. Four RSA-4096 jobs
@@ -812,8 +812,9 @@ endfunction
 // issued from a cycle on. With net set, cycles in which a write waited for
 // beats the block had not offered, and in which the block did not take an
 // offered read beat, are not counted.
-function int slowest_burst(bit is_write, longint from, bit net);
+function int slowest_burst(bit is_write, longint from, bit net, output msl_tb_burst slowest);
   int worst = 0;
+  slowest = null;
   foreach (mem.log[i]) begin
     msl_tb_burst b = mem.log[i];
     int taken, idle;
@@ -824,9 +825,33 @@ function int slowest_burst(bit is_write, longint from, bit net);
       if (idle > 0) taken -= idle;
     end
     if (net && !is_write) taken -= b.stalled;
-    if (taken > worst) worst = taken;
+    if (taken > worst) begin
+      worst   = taken;
+      slowest = b;
+    end
   end
   return worst;
+endfunction
+
+function void report_slowest(longint from);
+  msl_tb_burst read_raw, write_raw, read_net, write_net;
+  int reads = slowest_burst(0, from, 0, read_raw);
+  int writes = slowest_burst(1, from, 0, write_raw);
+  int reads_net = slowest_burst(0, from, 1, read_net);
+  int writes_net = slowest_burst(1, from, 1, write_net);
+  $display(
+      "MEASURE longest set: slowest read %0d and write %0d cycles from AxVALID (bound %0d), %0d and %0d without the cycles the block held back",
+      reads, writes, LONG_BOUND, reads_net, writes_net);
+  if (read_net != null)
+    msl_tb_report::info($sformatf(
+                        "slowest read %s: valid %0d, accepted %0d, data from %0d, last beat %0d, %0d beats not taken",
+                        read_net.describe(),
+                        read_net.shown_cycle,
+                        read_net.accept_cycle,
+                        read_net.ready_cycle,
+                        read_net.done_cycle,
+                        read_net.stalled
+                        ));
 endfunction
 
 task t_longest_set();
@@ -913,10 +938,7 @@ task t_longest_set();
   $display(
       "MEASURE longest set: %0d reads and %0d writes outstanding in its first cycle, most outstanding %0d reads and %0d writes",
       reads_at, writes_at, mem.max_rd_seen, mem.max_wr_seen);
-  $display(
-      "MEASURE longest set: slowest read %0d and write %0d cycles from AxVALID (bound %0d), %0d and %0d without the cycles the block held back",
-      slowest_burst(0, bound_from, 0), slowest_burst(1, bound_from, 0), LONG_BOUND, slowest_burst(
-      0, bound_from, 1), slowest_burst(1, bound_from, 1));
+  report_slowest(bound_from);
   if (set_cycles > LONG_BUDGET)
     msl_tb_report::error($sformatf(
                          "%s: the set took %0d cycles, budget %0d", what, set_cycles, LONG_BUDGET));
