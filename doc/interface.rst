@@ -1234,7 +1234,7 @@ Requests that meet
        is written
    * - FLR of f and a completion that a set with a falling
        ``func_enable[f]`` kept
-     - The FLR wins. If the memory master has not begun the completion
+     - The FLR applies. If the memory master has not begun the completion
        write when ``flr_req[f]`` is sampled, it is withdrawn and never
        written. A write already begun follows the row above, so it is
        finished with no interrupt, and ``flr_done[f]`` waits for its write
