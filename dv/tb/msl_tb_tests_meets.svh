@@ -789,14 +789,15 @@ endtask
 // victim's keys, so the zeroization sweeps all of it. Four RSA-4096 jobs
 // start together, the victim's last, and their results are written at the
 // bound. Behind them wait an RSA-4096 KEY_LOAD of the PF, whose key material
-// is read in many bursts when a context frees, and control jobs whose
-// descriptor reads and completion writes fill the port.
+// is read in many bursts when a context frees, and 16 control jobs of four
+// queues whose descriptor reads and completion writes fill the port.
 localparam int LONG_VICTIM = 3;
 localparam int LONG_OTHER = 9;
 localparam int LONG_BOUND = 300;
 localparam int LONG_DERIVED = 935;
 localparam int LONG_BUDGET = 999;
 localparam int LONG_LOAD_SLOT = 31;
+localparam int LONG_CONTROL_AT = 0;  // cycles after the victim's first operand read
 
 function int open_at(bit is_write, longint at);
   int count = 0;
@@ -861,17 +862,19 @@ task t_longest_set();
   bit [15:0] generation[32];
   int queues[4] = '{8, 12, 13, 20};
   int trigger = 0;
+  int control_at = LONG_CONTROL_AT;
   longint request, first_cycle, bound_from;
   int set_cycles, reads_at, writes_at;
   string what = "longest set";
   void'($value$plusargs("LONGEST_TRIGGER=%d", trigger));
+  void'($value$plusargs("LONGEST_CONTROL_AT=%d", control_at));
   max_cycles = 1_000_000;
   start();
   key = rsa_key("rsa4095");
   load_key = rsa_key("rsa4095");
   host.setup_queue(0, 0, 4, 1, 1, 8);
   host.setup_queue(8, 0, 4, 1, 1, 8);
-  for (int q = 12; q <= 15; q++) host.setup_queue(q, LONG_OTHER, 4, 1, 1, 8);
+  for (int q = 12; q <= 17; q++) host.setup_queue(q, LONG_OTHER, 4, 1, 1, 8);
   host.setup_queue(20, LONG_VICTIM, 3);
   host.setup_queue(21, LONG_VICTIM, 3);
   for (int s = 0; s < 32; s++) if (s != LONG_LOAD_SLOT) load_slot(s, one(LONG_VICTIM) | 64'h1);
@@ -913,8 +916,15 @@ task t_longest_set();
   while (cycle < victims[0].first_stage_cycle + 64_000) cycles(100);
   mem.bound  = LONG_BOUND;
   bound_from = cycle;
-  while (others[0].first_result_cycle < 0 && cycle < bound_from + 20_000) cycles(1);
-  for (int q = 14; q <= 15; q++) submit_control(controls, q, 8);
+  // The control jobs are rung so that their completion writes take the
+  // write slots just before the victim's result write.
+  if (control_at > 0) begin
+    while (cycle < victims[0].first_stage_cycle + control_at) cycles(1);
+  end else begin
+    while (others[0].first_result_cycle < 0 && cycle < bound_from + 20_000) cycles(1);
+  end
+  for (int q = 14; q <= 17; q++) add_control(controls, q, 4);
+  for (int q = 14; q <= 17; q++) host.ring(q);
 
   // the FLR once the victim's result write is out
   while (victims[0].first_result_cycle < 0 && cycle < bound_from + 20_000) cycles(1);
@@ -927,8 +937,8 @@ task t_longest_set();
   wait_flr_done(one(LONG_VICTIM), what);
   cycles(400);
   $display(
-      "MEASURE longest set: the victim's first result write accepted in cycle %0d, FLR sampled in %0d",
-      victims[0].first_result_cycle, request);
+      "MEASURE longest set: the victim's first operand read in cycle %0d, first result write accepted in %0d, FLR sampled in %0d",
+      victims[0].first_stage_cycle, victims[0].first_result_cycle, request);
   reads_at   = open_at(0, first_cycle);
   writes_at  = open_at(1, first_cycle);
   set_cycles = int'(ep.flr_done_cycle[LONG_VICTIM] - first_cycle);
