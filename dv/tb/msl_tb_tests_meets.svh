@@ -224,10 +224,10 @@ endtask
 // (round 1) or its W beat (round 2), MEET_F gets an FLR.
 localparam int KEPT_HOLD_CYCLES = 120;
 
-// W beat of a write begun before the first cycle of a set: it carries its data
-// if it was first valid by that cycle, and no byte after it. One cycle
-// either side of the edge is left open, as the cycle numbering of the
-// testbench and of the specification may differ by one there.
+// The W beat of a write begun before the first cycle of a set carries its
+// data if it was first valid by that cycle, and no byte after it. One cycle
+// either side of the edge is left open, because the testbench may number the
+// cycle of an edge one off.
 function void check_set_beat(msl_tb_burst b, longint first_set_cycle, string what);
   if (b.shown.size() != 1) begin
     msl_tb_report::error($sformatf("%s: completion write with %0d beats", what, b.shown.size()));
@@ -643,9 +643,9 @@ task t_meet_key_load();
   expect_slot(MEET_LOAD_SLOT, 16'h0, $sformatf("%s: after the dropped job's program length", what));
   meets_setup();
 
-  // a PF load with MEET_F in its mask and an FLR of MEET_F: the slot is empty
-  // at flr_done, the load runs on and ends KEY_REVOKED, and a new load of
-  // the slot made after flr_done takes it
+  // A PF load with MEET_F in its mask meets an FLR of MEET_F. The slot is
+  // empty at flr_done, the load runs on and ends KEY_REVOKED, and a new load
+  // of the slot made after flr_done takes it.
   what = "KEY_LOAD for a VF and an FLR of that VF";
   begin
     msl_tb_job revoked[$], reload[$], signs[$];
@@ -785,8 +785,8 @@ endtask
 // THE LONGEST SET
 // The worst case of a reset set: every burst at the 300-cycle bound, as
 // many reads and writes outstanding as the block issues, the victim's RSA-4096
-// result being sent when its FLR arrives, and the key store full of the
-// victim's keys, so the zeroization sweeps all of it. Four RSA-4096 jobs
+// result being sent when its FLR arrives, and 31 of the 32 slots holding the
+// victim's keys, so the zeroization sweeps the key store. Four RSA-4096 jobs
 // start together, the victim's last, and their results are written at the
 // bound. Behind them wait an RSA-4096 KEY_LOAD of the PF, whose key material
 // is read in many bursts when a context frees, and 16 control jobs of four
