@@ -1241,6 +1241,10 @@ Requests that meet
        the completion if it is first valid by the first cycle of f's set,
        and goes out with ``WSTRB = 0`` after that. No other completion of f
        is written
+   * - Falling ``func_enable[f]`` and the completion write of f's job
+     - A completion write begun up to the cycle in which the fall is sampled
+       is finished with its data, whenever its W beat comes, and its response
+       is awaited. It raises no interrupt and is not written again
    * - FLR of f and a completion that a set with a falling
        ``func_enable[f]`` kept
      - The FLR applies. If the memory master has not begun the completion

@@ -131,13 +131,15 @@ module msl_dma
 
   // PATHS
   logic [NUM_FUNCS-1:0] kill_funcs;
+  logic [NUM_FUNCS-1:0] kill_flr;
   logic                 rd_kill_pending;
   logic                 wr_kill_pending;
   logic                 unused_fnrst;
 
   // PF FLR sets every bit of funcs and flr, and only the set's functions matter here
   assign kill_funcs   = fnrst.valid ? fnrst.funcs : '0;
-  assign unused_fnrst = ^{fnrst.all, fnrst.flr};
+  assign kill_flr     = fnrst.valid ? fnrst.flr : '0;
+  assign unused_fnrst = fnrst.all;
 
   msl_dma_rd u_rd (
       .clk          (clk),
@@ -194,6 +196,7 @@ module msl_dma
       .rsp_id       (wr_rsp_id),
       .rsp_err      (wr_rsp_err),
       .kill_funcs   (kill_funcs),
+      .kill_flr     (kill_flr),
       .kill_pending (wr_kill_pending),
       .m_axi_awvalid(m_axi_awvalid),
       .m_axi_awready(m_axi_awready),

@@ -26,6 +26,7 @@ module msl_dma_wr
 
     // FUNCTION RESET
     input logic [NUM_FUNCS-1:0] kill_funcs,  // set in service, zero when none
+    input logic [NUM_FUNCS-1:0] kill_flr,  // FLR functions of that set
     output logic kill_pending,
 
     // AXI WRITE
@@ -254,6 +255,7 @@ module msl_dma_wr
       .data_ready  (data_ready),
       .data        (data),
       .kill_funcs  (kill_funcs),
+      .kill_flr    (kill_flr),
       .m_axi_wvalid(m_axi_wvalid),
       .m_axi_wready(m_axi_wready),
       .m_axi_wdata (m_axi_wdata),

@@ -22,6 +22,7 @@ module msl_dma_wr_align
 
     // FUNCTION RESET
     input logic [NUM_FUNCS-1:0] kill_funcs,  // set in service, zero when none
+    input logic [NUM_FUNCS-1:0] kill_flr,    // FLR functions of that set
 
     // AXI WRITE DATA
     output logic                     m_axi_wvalid,
@@ -58,8 +59,14 @@ module msl_dma_wr_align
 
   // The words of a burst of a reset function are taken even though its beats
   // go out with zero strobes, because the client sends them whatever happens
-  // and the next burst of that port must not pick them up.
-  assign zero = func_hit(kill_funcs, func);
+  // and the next burst of that port must not pick them up. A completion write
+  // already begun is zeroed by an FLR only, because a disabled function keeps
+  // its ring and the completion's CQ slot is already taken.
+  function automatic logic strobes_off(input logic burst_port_of, input func_t burst_func_of);
+    return func_hit((burst_port_of == PORT_QM) ? kill_flr : kill_funcs, burst_func_of);
+  endfunction
+
+  assign zero = strobes_off(port, func);
   assign burst_ready = !record_valid;
   assign last_in_burst = (beat_in_burst == len - burst_len_t'(1));
 
@@ -123,6 +130,7 @@ module msl_dma_wr_align
   logic  [ AXI_STRB_BITS-1:0] formed_strb;
   logic                       formed_last;
   func_t                      formed_func;
+  logic                       formed_port;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -149,6 +157,7 @@ module msl_dma_wr_align
       );
       formed_last <= last_in_burst;
       formed_func <= func;
+      formed_port <= port;
     end
   end
 
@@ -158,7 +167,7 @@ module msl_dma_wr_align
   logic [AXI_STRB_BITS-1:0] beat_strb;
 
   always_comb begin
-    beat_strb = func_hit(kill_funcs, formed_func) ? '0 : formed_strb;
+    beat_strb = strobes_off(formed_port, formed_func) ? '0 : formed_strb;
     for (int lane = 0; lane < BEAT_BYTES; lane++) begin
       beat_data[lane*8+:8] = 8'h00;
       for (int offset = 0; offset < 8; offset++) begin
