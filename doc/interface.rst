@@ -27,7 +27,7 @@ rising edge of ``clk``.
 
 Each port takes half of the 2.5 ns period, and the chip's logic on the other
 side gets the other half. The chip must present every input within 1,250 ps
-of the clock edge (``rst_n`` within 375 ps, from the flop of its reset
+of the clock edge (``rst_n`` within 500 ps, from the flop of its reset
 synchronizer) and hold it for at least 300 ps after the edge, which covers
 the clock tree's insertion delay that the block's flops see. The block
 presents every output within 1,250 ps of the edge, and the chip's path from an

@@ -26,8 +26,8 @@ Port split
      - 300 ps in, 50 ps out
    * - Reset (``rst_n``), reset bus (``fnrst*``) and queue configuration
        (``qcfg``)
-     - 375 ps (15 %)
-     - 2,125 ps (85 %)
+     - 500 ps (20 %)
+     - 2,000 ps (80 %)
      - 300 ps in, 50 ps out
 
 The minimum input delay of 12 % covers the clock tree's insertion delay that

@@ -16,14 +16,15 @@ set_output_delay -min [expr {$clk_period * 0.02}] -clock clk [all_outputs]
 
 # REGISTERED INTERFACES
 # The reset, the reset bus and the queue configuration come straight from flops on the driving
-# side (the chip's reset synchronizer for rst_n), so the driver keeps 15 % of the period and
-# the receiver gets the rest.
+# side (the chip's reset synchronizer for rst_n), so the driver keeps 20 % of the period, enough
+# for the clock tree's insertion delay, clock to Q and an output buffer, and the receiver gets
+# the rest.
 set registered_patterns {rst_n fnrst.* fnrst_*.* qcfg.*}
 set registered_inputs [get_ports -quiet -filter "direction == input" $registered_patterns]
 set registered_outputs [get_ports -quiet -filter "direction == output" $registered_patterns]
 if {[llength $registered_inputs] > 0} {
-  set_input_delay -max [expr {$clk_period * 0.15}] -clock clk $registered_inputs
+  set_input_delay -max [expr {$clk_period * 0.2}] -clock clk $registered_inputs
 }
 if {[llength $registered_outputs] > 0} {
-  set_output_delay -max [expr {$clk_period * 0.85}] -clock clk $registered_outputs
+  set_output_delay -max [expr {$clk_period * 0.8}] -clock clk $registered_outputs
 }
