@@ -8,7 +8,7 @@ SLANG ?= slang
 TOP_F := rtl/msl_pke.f
 TOP_CHK_F := rtl/msl_pke_chk.f
 
-.PHONY: all ci regress print-tests lint lint-verilator lint-slang lint-format elab elab-dpu test mutants synth help
+.PHONY: all ci regress print-tests lint lint-verilator lint-slang lint-format elab elab-dpu elab-engine test mutants synth help
 all: lint test elab
 
 help:
@@ -38,10 +38,12 @@ lint-format:
 	done; exit $$status
 
 # ELABORATION
-elab: elab-dpu elab-rot
+# Both builds instantiate the engine with the same parameters, so elab-engine covers the engines
+# of both, and elab-dpu and elab-rot check the rest of each build with the engine as a black box.
+elab: elab-engine elab-dpu elab-rot
 
-elab-dpu:
-	scripts/elab.sh $(BUILD)/elab $(JOBS) dpu
+elab-engine elab-dpu:
+	scripts/elab.sh $(@:elab-%=%) $(BUILD)/elab
 
 # MUTANTS
 mutants:
@@ -63,10 +65,6 @@ regress:
 ci:
 	scripts/ci.sh
 
-# The CI run gives the elaboration more jobs, it is on its critical path
-ifneq ($(CI_WIDE_JOBS),)
-ci-check-elab-dpu: JOBS := $(CI_WIDE_JOBS)
-endif
 ifneq ($(CI_TOP_JOBS),)
 test-top test-pke-smoke: JOBS := $(CI_TOP_JOBS)
 endif

@@ -59,8 +59,8 @@ if ! grep -q '^ci-mutant' "$rules"; then
 fi
 
 # Longest first
-first=(test-top ci-check-elab-dpu ci-check-formal-ct test-rot test-engine-ec test-engine-rsa test-dispatch test-ct-pair
-  test-engine-sign test-seq test-dma test-mmul test-qm ci-check-elab-rot test-ucode-model-rsa
+first=(test-top ci-check-elab-engine ci-check-formal-ct test-rot test-engine-ec test-engine-rsa test-dispatch test-ct-pair
+  test-engine-sign test-seq test-dma test-mmul test-qm ci-check-elab-dpu ci-check-elab-rot test-ucode-model-rsa
   test-ucode-model-nist test-engine-x25519 test-mmul-w16 test-regs test-opram test-addsub)
 # A name of the list that is no longer a test is left out
 ordered=()
@@ -160,4 +160,4 @@ fi
 if [ -n "$schedule" ]; then
   make --no-print-directory -k -j "$slots" -f Makefile -f "$rules" $schedule
 fi
-python3 scripts/summary.py "$BUILD" "${lint[@]}" elab-dpu elab-rot formal-ct $tests $mutants
+python3 scripts/summary.py "$BUILD" "${lint[@]}" elab-engine elab-dpu elab-rot formal-ct $tests $mutants

@@ -35,7 +35,6 @@ test-rot:
 	  else echo "TEST rot_assertions FAIL $$failures assertion failures"; fi; \
 	  python3 dv/scripts/check_signatures.py --name rot_python_verify --min-count 8 $(ROT_TB_DIR)/rot_signatures.txt'
 
-# Elaboration of the RoT top. Both builds are read and checked in one run, which
-# elab-rot reuses when elab-dpu has already made it.
+# Elaboration of the RoT top, its engine checked by elab-engine
 elab-rot:
-	scripts/elab.sh $(BUILD)/elab $(JOBS) rot
+	scripts/elab.sh rot $(BUILD)/elab
