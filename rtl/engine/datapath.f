@@ -1,4 +1,5 @@
 rtl/engine/msl_addsub_pkg.sv
+rtl/engine/msl_addsub_prefix.sv
 rtl/engine/msl_addsub_arith.sv
 rtl/engine/msl_addsub_slots.sv
 rtl/engine/msl_addsub_step.sv

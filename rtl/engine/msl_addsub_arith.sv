@@ -27,18 +27,23 @@ module msl_addsub_arith
 );
 
   localparam int unsigned SLICE_BITS = LANES * WORD_BITS;
-  localparam int unsigned SEG_BITS = (WORD_BITS >= 32) ? 32 : WORD_BITS;
+  localparam int unsigned SEG_BITS = (WORD_BITS >= 8) ? 8 : WORD_BITS;
   localparam int unsigned SEGS = SLICE_BITS / SEG_BITS;
 
   typedef logic [SLICE_BITS-1:0] slice_t;
-  typedef logic [SEG_BITS-1:0] seg_t;
 
   // STAGE 1 OPERANDS
   // P = a + p_y + carry in and Q = q_x + p_y + q_z + 1, where the three Q inputs are
   // folded by a carry-save row. Inactive lanes are zero on input, so their
   // inverted words are all ones and carry the top carry through unchanged.
+  // The mode is decoded into separate controls, so that no bit waits on two
+  // wide selects in a row behind the late operand ports.
+  logic   use_n;
+  logic   z_invert;
+  logic   b_used;
+  logic   b_invert;
+  logic   a_invert;
   slice_t two_n;
-  slice_t modulus;
   slice_t p_y;
   slice_t q_x;
   slice_t q_z;
@@ -51,19 +56,19 @@ module msl_addsub_arith
   logic   nonzero;
 
   always_comb begin
-    two_n   = {in_n[SLICE_BITS-2:0], in_first ? 1'b0 : n_top_q};
-    modulus = (in_mode == AR_CANON) ? in_n : two_n;
-    unique case (in_mode)
-      AR_ADD:         p_y = in_b;
-      AR_SUB, AR_CMP: p_y = ~in_b;
-      default:        p_y = '0;
-    endcase
-    q_x = (in_mode == AR_NEG) ? ~in_a : in_a;
-    q_z = (in_mode == AR_ADD || in_mode == AR_CANON) ? ~modulus : modulus;
-    csa_sum = q_x ^ p_y ^ q_z;
+    use_n     = (in_mode == AR_CANON);
+    z_invert  = (in_mode == AR_ADD || in_mode == AR_CANON);
+    b_used    = (in_mode == AR_ADD || in_mode == AR_SUB || in_mode == AR_CMP);
+    b_invert  = (in_mode == AR_SUB || in_mode == AR_CMP);
+    a_invert  = (in_mode == AR_NEG);
+    two_n     = {in_n[SLICE_BITS-2:0], in_first ? 1'b0 : n_top_q};
+    p_y       = (in_b & {SLICE_BITS{b_used}}) ^ {SLICE_BITS{b_invert}};
+    q_x       = in_a ^ {SLICE_BITS{a_invert}};
+    q_z       = (use_n ? in_n : two_n) ^ {SLICE_BITS{z_invert}};
+    csa_sum   = q_x ^ p_y ^ q_z;
     csa_carry = (q_x & p_y) | (q_x & q_z) | (p_y & q_z);
     csa_shift = {csa_carry[SLICE_BITS-2:0], in_first ? 1'b1 : csa_top_q};
-    nonzero = (in_a != '0) || (!in_first && nonzero_q);
+    nonzero   = (in_a != '0) || (!in_first && nonzero_q);
   end
 
   always_ff @(posedge clk) begin
@@ -148,22 +153,40 @@ module msl_addsub_arith
   logic p_cout;
   logic q_cout;
 
+  // Segment carries come from a prefix tree over the segment carry-outs, so the
+  // wide sum selects hang off the tree and are not in the carry path.
+  logic [SEGS:0] p_seg_carry;
+  logic [SEGS:0] q_seg_carry;
+
+  msl_addsub_prefix #(
+      .WIDTH(SEGS)
+  ) u_p_prefix (
+      .generate_in (p_cout0),
+      .propagate_in(p_cout1),
+      .carry_in    (s1_first ? (s1_mode == AR_SUB || s1_mode == AR_CMP) : p_carry_q),
+      .carry       (p_seg_carry)
+  );
+
+  msl_addsub_prefix #(
+      .WIDTH(SEGS)
+  ) u_q_prefix (
+      .generate_in (q_cout0),
+      .propagate_in(q_cout1),
+      .carry_in    (s1_first ? 1'b0 : q_carry_q),
+      .carry       (q_seg_carry)
+  );
+
   always_comb begin
-    logic p_carry;
-    logic q_carry;
-    p_carry = s1_first ? (s1_mode == AR_SUB || s1_mode == AR_CMP) : p_carry_q;
-    q_carry = s1_first ? 1'b0 : q_carry_q;
     for (int unsigned g = 0; g < SEGS; g++) begin
-      out_p[g*SEG_BITS+:SEG_BITS] = p_carry ? p_sum1[g*SEG_BITS+:SEG_BITS] :
+      out_p[g*SEG_BITS+:SEG_BITS] = p_seg_carry[g] ? p_sum1[g*SEG_BITS+:SEG_BITS] :
           p_sum0[g*SEG_BITS+:SEG_BITS];
-      out_q[g*SEG_BITS+:SEG_BITS] = q_carry ? q_sum1[g*SEG_BITS+:SEG_BITS] :
+      out_q[g*SEG_BITS+:SEG_BITS] = q_seg_carry[g] ? q_sum1[g*SEG_BITS+:SEG_BITS] :
           q_sum0[g*SEG_BITS+:SEG_BITS];
-      p_carry = p_carry ? p_cout1[g] : p_cout0[g];
-      q_carry = q_carry ? q_cout1[g] : q_cout0[g];
     end
-    p_cout = p_carry;
-    q_cout = q_carry;
   end
+
+  assign p_cout = p_seg_carry[SEGS];
+  assign q_cout = q_seg_carry[SEGS];
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
