@@ -1,0 +1,34 @@
+# Synthesis of one engine module to ASAP7 RVT cells at the slow corner, flattened
+yosys -import
+
+set build $::env(ENG_SYN_BUILD)
+set top $::env(ENG_SYN_TOP)
+set seq_lib [lindex [glob $build/lib/*SEQ_RVT_SS*.lib] 0]
+set libs {}
+foreach group {SIMPLE INVBUF AO OA} {
+  lappend libs [lindex [glob $build/lib/${group}_*.lib] 0]
+}
+
+read_liberty -lib [lindex [glob $build/lib/MACRO_*.lib] 0]
+read_slang -DMSL_ASAP7_MACROS --allow-toplevel-iface-ports -f rtl/common.f -f rtl/engine/mmul.f \
+  -f rtl/engine/datapath.f syn/engine/msl_addsub_syn.sv syn/engine/msl_scalar_syn.sv \
+  syn/engine/msl_seq_syn.sv --top $top -I rtl/pkg
+hierarchy -check -top $top
+synth -top $top -flatten -noshare -run begin:fine
+memory_map
+opt -full
+techmap
+opt -fast
+dfflibmap -liberty $seq_lib
+
+# Plain mapper, as for the other units. Fanout is repaired after placement.
+set abc_args [list -D 2500 -script "+strash;dc2;strash;dch,-f;map,-D,2500"]
+foreach lib $libs {
+  lappend abc_args -liberty $lib
+}
+abc {*}$abc_args
+opt_clean -purge
+hilomap -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+autoname t:DFF*
+tee -o $build/$top.cells.txt stat -liberty $seq_lib
+write_verilog -noattr $build/$top.v
