@@ -10,10 +10,11 @@ module msl_addsub_chk
     input logic          idle,
     input logic          accept,
     /* verilator lint_off UNUSEDSIGNAL */
-    input as_cmd_t       new_cmd,    // op and word count only
+    input as_cmd_t       new_cmd,      // op and word count only
     /* verilator lint_on UNUSEDSIGNAL */
     input logic          fe_busy,
     input logic          fe_fwd,
+    input logic          cmd_started,
     input logic          fe_clear,
     input logic          dig_take,
     input logic          fwd_take,
@@ -36,9 +37,12 @@ module msl_addsub_chk
       accept && new_cmd.op != AS_CLEAR |-> new_cmd.words != '0 &&
       int'(new_cmd.words) + 1 <= (RESULT_SLOTS - 1) * CTX_BANKS);
 
+  // A queued command may wait at the head while a product stream finishes
   one_front_end_mode :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
-      {fe_busy, fe_fwd, fe_clear}
+      {fe_busy, fe_clear}
+  ) <= 1 && $countones(
+      {fe_busy && cmd_started, fe_fwd, fe_clear}
   ) <= 1);
 
   // A clear waits for an empty pipeline, so it never resets the arithmetic's
@@ -47,21 +51,20 @@ module msl_addsub_chk
   assert property (@(posedge clk) disable iff (!rst_n) clear_now |-> !launch);
 
   // DIGIT TOKENS
-  // Every select and scan takes exactly one token
-  logic token_owed;
+  // Every select and scan takes exactly one token, and two may be queued
+  logic [1:0] tokens_owed;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || abort) token_owed <= 1'b0;
-    else if (accept && new_cmd.op inside {AS_SEL, AS_SCAN}) token_owed <= !dig_take;
-    else if (dig_take) token_owed <= 1'b0;
+    if (!rst_n || abort) tokens_owed <= '0;
+    else
+      tokens_owed <= tokens_owed + 2'(accept && new_cmd.op inside {AS_SEL, AS_SCAN}) - 2'(dig_take);
   end
 
   token_for_command :
-  assert property (@(posedge clk) disable iff (!rst_n || abort)
-      dig_take |-> token_owed || (accept && new_cmd.op inside {AS_SEL, AS_SCAN}));
+  assert property (@(posedge clk) disable iff (!rst_n || abort) dig_take |-> tokens_owed != '0);
 
   no_token_owed_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) idle |-> !token_owed);
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> tokens_owed == '0);
 
   // PRODUCT BEATS
   // The beats of a product come in order from beat zero
@@ -100,7 +103,8 @@ endmodule
 bind msl_addsub msl_addsub_chk #(
     .RESULT_SLOTS(RESULT_SLOTS)
 ) u_msl_addsub_chk (
-    .operands_zero(!(|{m1_beat, m2_beat, bypass_data, a_hold, scan_hold})),
+    .abort(abort_q),
+    .operands_zero(!(|{fwd_data, m1_beat, m2_beat, bypass_data, a_hold, scan_hold})),
     .digit_zero(dig_q == '0 && !dig_bit_q && m1_item == '0 && m2_item == '0 && s1_item == '0),
     .sums_zero(!(|{
       u_arith.p_sum0,

@@ -43,16 +43,26 @@ module msl_addsub
     endcase
   endfunction
 
-  // COMMAND VIEW
-  // The first step of a command runs in the cycle it is accepted, so the
-  // step logic looks at the incoming command until it is registered.
+  // ABORT AND COMMAND QUEUE
+  // The abort is registered here, so no output waits on it. The unit then
+  // drops its work a cycle after the sequencer, which has flushed its
+  // scoreboard by then. Commands wait in a two-entry queue and a step reads
+  // from registered state only, so no port reaches another in one cycle.
+  logic             abort_q;
+  logic             running;  // out of reset and not aborting
   as_cmd_t          new_cmd;
   as_cmd_t          cur;
+  as_cmd_t          next_cmd;
+  logic             next_valid;
   logic             fe_busy;
   logic             fe_fwd;
   logic             fe_clear;
+  logic             cmd_started;
   logic             dig_wait;
   logic             accept;
+  logic             head_done;
+  logic             head_free;
+  as_cmd_t          head_cmd;  // the command that heads the queue next
   /* verilator lint_off UNUSEDSIGNAL */
   as_cmd_t          view;  // imm bits above the scan shape are spare
   /* verilator lint_on UNUSEDSIGNAL */
@@ -68,10 +78,20 @@ module msl_addsub
   digit_t           dig_q;
   logic             dig_bit_q;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+      running <= 1'b0;
+    end else begin
+      abort_q <= abort;
+      running <= !abort;
+    end
+  end
+
   assign new_cmd = cmd.cmd;
-  assign cmd.ready = rst_n && !abort && !fe_busy && !fe_fwd && !fe_clear && !fwd.valid;
+  assign cmd.ready = running && !next_valid;
   assign accept = cmd.valid && cmd.ready;
-  assign view = fe_busy ? cur : new_cmd;
+  assign view = cur;
 
   slice_idx_t       v_slice;
   logic             v_phase;
@@ -84,36 +104,31 @@ module msl_addsub
   logic       [3:0] v_last_entry;
   logic       [1:0] v_last_coord;
   logic             v_signed;
-  logic             dig_want;
   logic             dig_take;
-  digit_t           v_dig;
-  logic             v_dig_bit;
   ctx_addr_t        v_row_addr;
   ctx_addr_t        v_coord_addr;
   ctx_addr_t        v_stride;
 
   always_comb begin
-    v_slice      = fe_busy ? slice_q : '0;
-    v_phase      = fe_busy ? phase_q : 1'b0;
-    v_entry      = fe_busy ? entry_q : '0;
-    v_coord      = fe_busy ? coord_q : '0;
-    v_entry_addr = fe_busy ? entry_addr_q : new_cmd.src_a;
-    v_dst_base   = fe_busy ? dst_base_q : new_cmd.dst;
+    v_slice      = slice_q;
+    v_phase      = phase_q;
+    v_entry      = entry_q;
+    v_coord      = coord_q;
+    v_entry_addr = entry_addr_q;
+    v_dst_base   = dst_base_q;
     v_len        = count_t'(view.words) + count_t'(1);
     v_last_slice = slice_idx_t'(view.words >> LANE_BITS);
     v_last_entry = view.imm[3:0];
     v_last_coord = view.imm[5:4];
     v_signed     = view.imm[6];
-    dig_want     = (accept || (fe_busy && dig_wait)) && wants_digit(view.op) && !abort;
-    dig_take     = dig_want && digit.valid;
-    v_dig        = dig_take ? digit.digit : dig_q;
-    v_dig_bit    = dig_take ? digit.bit_value : dig_bit_q;
-    v_row_addr   = fe_busy ? row_addr_q : new_cmd.src_a;
-    v_coord_addr = fe_busy ? coord_addr_q : new_cmd.src_a;
-    v_stride     = fe_busy ? stride_q : entry_stride(new_cmd.words, new_cmd.imm[5:4]);
+    v_row_addr   = row_addr_q;
+    v_coord_addr = coord_addr_q;
+    v_stride     = stride_q;
   end
 
-  assign digit.ready = dig_take;
+  // The digit is taken once its command heads the queue, and the first step waits for it
+  assign digit.ready = fe_busy && dig_wait;
+  assign dig_take = digit.ready && digit.valid;
 
   // STEP OF A COMMAND
   logic      cmd_step;
@@ -125,9 +140,11 @@ module msl_addsub
   logic      cmd_end;
   logic      slice_end;
   step_t     cmd_item;
+  logic      fwd_held;
 
+  // A product stream goes first unless a command has started, and its beats are not split
   always_comb begin
-    cmd_step = (accept || fe_busy) && !(dig_want && !digit.valid) && view.op != AS_CLEAR && !abort;
+    cmd_step = fe_busy && !dig_wait && (cmd_started || (!fwd_held && !fe_fwd));
   end
 
   msl_addsub_step u_step (
@@ -143,8 +160,8 @@ module msl_addsub
       .last_entry  (v_last_entry),
       .last_coord  (v_last_coord),
       .signed_digit(v_signed),
-      .digit       (v_dig),
-      .digit_bit   (v_dig_bit),
+      .digit       (dig_q),
+      .digit_bit   (dig_bit_q),
       .item        (cmd_item),
       .reads       (cmd_rd),
       .addr        (cmd_addr),
@@ -154,35 +171,37 @@ module msl_addsub
   );
 
   // STEP OF A PRODUCT BEAT
+  // Beats are held in a register, so that the unit's ready never follows the RAM grant
+  /* verilator lint_off UNUSEDSIGNAL */
+  mul_cmd_t fwd_cmd_q;  // the A and B sources of the product are not used
+  /* verilator lint_on UNUSEDSIGNAL */
+  slice_t fwd_data;
   logic fwd_step;
   logic fwd_take;
   slice_idx_t fwd_beat;
   logic fwd_last;
   step_t fwd_item;
-  logic [SLICE_BITS-1:0] fwd_data;
 
-  assign fwd_data = fwd.data;
-  assign fwd_beat = fwd.beat;
-  assign fwd_last = fwd.last;
+  assign fwd.ready = !fwd_held;
 
   always_comb begin
-    fwd_step = fwd.valid && !fe_busy && !fe_clear && !abort;
+    fwd_step = fwd_held && !cmd_started && !fe_clear;
     fwd_item = '0;
     fwd_item.role = RL_FWD;
-    fwd_item.mode = (fwd.cmd.op == MUL_ABMC) ? AR_SUB : AR_ADD;
+    fwd_item.mode = (fwd_cmd_q.op == MUL_ABMC) ? AR_SUB : AR_ADD;
     fwd_item.launch = 1'b1;
     fwd_item.first = (fwd_beat == '0);
     fwd_item.last = fwd_last;
     fwd_item.writes = 1'b1;
     fwd_item.wb = fwd_last;
     fwd_item.slice = fwd_beat;
-    fwd_item.mod_sel = fwd.cmd.mod_sel;
-    fwd_item.lane_mask = lanes_below(count_t'(fwd.cmd.words) + count_t'(1), fwd_beat);
-    fwd_item.n_mask = lanes_below(count_t'(fwd.cmd.words), fwd_beat);
-    fwd_item.wr_addr = fwd.cmd.dst + ctx_addr_t'({fwd_beat, LANE_BITS'(0)});
-    fwd_item.tag = fwd.cmd.tag;
+    fwd_item.mod_sel = fwd_cmd_q.mod_sel;
+    fwd_item.lane_mask = lanes_below(count_t'(fwd_cmd_q.words) + count_t'(1), fwd_beat);
+    fwd_item.n_mask = lanes_below(count_t'(fwd_cmd_q.words), fwd_beat);
+    fwd_item.wr_addr = fwd_cmd_q.dst + ctx_addr_t'({fwd_beat, LANE_BITS'(0)});
+    fwd_item.tag = fwd_cmd_q.tag;
     fwd_item.reads = 1'b1;
-    fwd_item.rd_addr = fwd.cmd.src_c + ctx_addr_t'({fwd_beat, LANE_BITS'(0)});
+    fwd_item.rd_addr = fwd_cmd_q.src_c + ctx_addr_t'({fwd_beat, LANE_BITS'(0)});
   end
 
   // READ ISSUE
@@ -218,37 +237,72 @@ module msl_addsub
   assign ram.rd_req = step_valid && step_rd && (slot_free || !step_slot);
   assign step_done = step_valid && (slot_free || !step_slot) && (!step_rd || ram.rd_gnt);
   assign fwd_take = fwd_step && step_done;
-  assign fwd.ready = fwd_take;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort_q) begin
+      fwd_held  <= 1'b0;
+      fwd_cmd_q <= '0;
+      fwd_beat  <= '0;
+      fwd_last  <= 1'b0;
+    end else if (fwd.valid && !fwd_held) begin
+      fwd_held  <= 1'b1;
+      fwd_cmd_q <= fwd.cmd;
+      fwd_beat  <= fwd.beat;
+      fwd_last  <= fwd.last;
+    end else if (fwd_take) begin
+      fwd_held <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || wipe) fwd_data <= '0;
+    else if (fwd.valid && !fwd_held) fwd_data <= fwd.data;
+  end
 
   // FRONT END STATE
   logic clear_now;
   logic wipe;  // clear or abort
   logic pipe_empty;
 
+  assign head_done = (cmd_go && step_done && cmd_end) || clear_now;
+  assign head_free = (!fe_busy && !fe_clear) || head_done;
+  assign head_cmd  = next_valid ? next_cmd : new_cmd;
+
   always_ff @(posedge clk) begin
-    if (!rst_n || abort) begin
-      fe_busy  <= 1'b0;
-      fe_fwd   <= 1'b0;
-      fe_clear <= 1'b0;
-      dig_wait <= 1'b0;
-      cur      <= '0;
-      slice_q  <= '0;
-      phase_q  <= 1'b0;
-      entry_q  <= '0;
-      coord_q  <= '0;
+    if (!rst_n || abort_q) begin
+      fe_busy     <= 1'b0;
+      fe_fwd      <= 1'b0;
+      fe_clear    <= 1'b0;
+      cmd_started <= 1'b0;
+      dig_wait    <= 1'b0;
+      next_valid  <= 1'b0;
+      cur         <= '0;
+      next_cmd    <= '0;
+      slice_q     <= '0;
+      phase_q     <= 1'b0;
+      entry_q     <= '0;
+      coord_q     <= '0;
     end else begin
-      if (accept) begin
-        cur <= new_cmd;
-        if (new_cmd.op == AS_CLEAR) fe_clear <= 1'b1;
-        else fe_busy <= 1'b1;
+      if (head_done) begin
+        fe_busy     <= 1'b0;
+        fe_clear    <= 1'b0;
+        cmd_started <= 1'b0;
       end
-      if (clear_now) fe_clear <= 1'b0;
-      if (dig_want) dig_wait <= !digit.valid;
+      if (head_free && (next_valid || accept)) begin
+        cur <= head_cmd;
+        if (head_cmd.op == AS_CLEAR) fe_clear <= 1'b1;
+        else fe_busy <= 1'b1;
+        dig_wait <= wants_digit(head_cmd.op);
+      end else if (dig_take) begin
+        dig_wait <= 1'b0;
+      end
+      if (accept && (next_valid || !head_free)) next_cmd <= new_cmd;
+      next_valid <= (accept && (next_valid || !head_free)) || (next_valid && !head_free);
       if (fwd_take) fe_fwd <= !fwd_last;
 
       if (cmd_go && step_done) begin
+        if (!cmd_end) cmd_started <= 1'b1;
         if (cmd_end) begin
-          fe_busy <= 1'b0;
           slice_q <= '0;
           phase_q <= 1'b0;
           entry_q <= '0;
@@ -291,11 +345,6 @@ module msl_addsub
       dst_base_q   <= '0;
       stride_q     <= '0;
     end else begin
-      entry_addr_q <= v_entry_addr;
-      row_addr_q   <= v_row_addr;
-      coord_addr_q <= v_coord_addr;
-      dst_base_q   <= v_dst_base;
-      stride_q     <= v_stride;
       if (cmd_go && step_done && view.op == AS_SCAN) begin
         if (slice_end) begin
           row_addr_q   <= scan_next_row;
@@ -307,6 +356,13 @@ module msl_addsub
         end else if (v_entry != v_last_entry) begin
           entry_addr_q <= v_entry_addr + v_stride;
         end
+      end
+      if (head_free && (next_valid || accept)) begin
+        entry_addr_q <= head_cmd.src_a;
+        row_addr_q   <= head_cmd.src_a;
+        coord_addr_q <= head_cmd.src_a;
+        dst_base_q   <= head_cmd.dst;
+        stride_q     <= entry_stride(head_cmd.words, head_cmd.imm[5:4]);
       end
     end
   end
@@ -337,7 +393,7 @@ module msl_addsub
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || abort) begin
+    if (!rst_n || abort_q) begin
       cmd.rel_valid <= 1'b0;
     end else begin
       cmd.rel_valid <= rel_now;
@@ -361,16 +417,21 @@ module msl_addsub
   // The wait follows from addresses and pipeline occupancy alone.
   logic   slot_wait;
 
+  // A last slice that launches now decides next cycle, when the look finds it.
+  logic   decide_next;
+
+  assign decide_next = m2_valid && m2_item.launch && m2_item.writes && m2_item.last;
+
   always_comb begin
     step_wait = cmd_rd && (slot_wait ||
         (m1_valid && m1_item.launch && m1_item.writes && m1_item.wr_addr == cmd_addr &&
          m1_item.tag != view.tag) ||
-        (m2_valid && m2_item.launch && m2_item.writes && m2_item.wr_addr == cmd_addr &&
-         m2_item.tag != view.tag));
+        (m2_valid && m2_item.launch && m2_item.writes && !m2_item.last &&
+         m2_item.wr_addr == cmd_addr && m2_item.tag != view.tag));
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || abort) begin
+    if (!rst_n || abort_q) begin
       m1_valid <= 1'b0;
       m2_valid <= 1'b0;
     end else begin
@@ -518,7 +579,7 @@ module msl_addsub
   ) u_arith (
       .clk         (clk),
       .rst_n       (rst_n),
-      .flush       (abort),
+      .flush       (abort_q),
       .clear       (wipe),
       .in_valid    (launch),
       .in_mode     (m2_item.mode),
@@ -549,7 +610,7 @@ module msl_addsub
 
   // COMPARE RESULT
   always_ff @(posedge clk) begin
-    if (!rst_n || abort) begin
+    if (!rst_n || abort_q) begin
       cmd.flag_valid <= 1'b0;
       cmd.flag       <= 1'b0;
     end else begin
@@ -576,7 +637,7 @@ module msl_addsub
   ) u_slots (
       .clk        (clk),
       .rst_n      (rst_n),
-      .flush      (abort),
+      .flush      (abort_q),
       .clear      (wipe),
       .reserve    (slot_reserve),
       .free       (slot_free),
@@ -603,20 +664,21 @@ module msl_addsub
       .look_data  (look_data),
       .query_addr (cmd_addr),
       .query_tag  (view.tag),
+      .decide_next(decide_next),
       .query_wait (slot_wait)
   );
 
   // CLEAR
   // An abort wipes the operands, sums and results as a clear does, because an
   // FLR or tamper must not leave them until the sequencer's scrub.
-  assign pipe_empty = !m1_valid && !m2_valid && !out_valid && slots_empty;
+  assign pipe_empty = !m1_valid && !m2_valid && !out_valid && slots_empty && !fwd_held && !fe_fwd;
   assign clear_now = fe_clear && pipe_empty;
-  assign wipe = clear_now || abort;
+  assign wipe = clear_now || abort_q;
 
   // WRITE-BACK EVENTS
-  assign cmd.wb_valid = slot_wb_valid || (clear_now && !abort);
+  assign cmd.wb_valid = slot_wb_valid || (clear_now && !abort_q);
   assign cmd.wb_tag = clear_now ? cur.tag : slot_wb_tag;
 
-  assign idle = !fe_busy && !fe_fwd && !fe_clear && pipe_empty;
+  assign idle = !fe_busy && !fe_fwd && !fe_clear && !next_valid && !fwd_held && pipe_empty;
 
 endmodule

@@ -40,7 +40,8 @@ module msl_addsub_slots
     output logic      [CTX_BANKS*WORD_BITS-1:0] look_data,
     input  ctx_addr_t                           query_addr,
     input  tag_t                                query_tag,
-    output logic                                query_wait   // a slot for the row is undecided
+    input  logic                                decide_next,  // a last slice launches
+    output logic                                query_wait    // the row is undecided next cycle
 );
 
   localparam int unsigned SLICE_BITS = CTX_BANKS * WORD_BITS;
@@ -94,25 +95,36 @@ module msl_addsub_slots
 
   // BYPASS
   // A slot drained in the cycle before still answers, because a RAM read in
-  // its write cycle returns the old word.
+  // its write cycle returns the old word. A pass that decides in the cycle of
+  // the look answers from the arithmetic's output, so a read may go out a
+  // cycle before the decision.
   logic [RESULT_SLOTS-1:0] look_hit;
+  logic                    look_in_flight;
 
   always_comb begin
     look_mask  = '0;
     look_data  = '0;
     query_wait = 1'b0;
     for (int unsigned i = 0; i < RESULT_SLOTS; i++) begin
-      look_hit[i] = ((slot_full[i] && slot_decided[i]) || slot_recent[i]) &&
+      look_hit[i] = ((slot_full[i] && (slot_decided[i] || decide)) || slot_recent[i]) &&
           slot_addr[i] == look_addr && slot_tag[i] != look_tag;
       if (look_hit[i]) begin
         look_mask = look_mask | slot_mask[i];
-        look_data = look_data | (slot_take[i] ? slot_q[i] : slot_p[i]);
+        if (slot_full[i] && !slot_decided[i])
+          look_data = look_data | (in_decision ? slot_q[i] : slot_p[i]);
+        else look_data = look_data | (slot_take[i] ? slot_q[i] : slot_p[i]);
       end
-      if (slot_full[i] && !slot_decided[i] && !decide && slot_addr[i] == query_addr &&
-          slot_tag[i] != query_tag)
+      if (slot_full[i] && !slot_decided[i] && !decide && !decide_next &&
+          slot_addr[i] == query_addr && slot_tag[i] != query_tag)
         query_wait = 1'b1;
     end
-    if (in_valid && !in_last && in_addr == query_addr && in_tag != query_tag) query_wait = 1'b1;
+    look_in_flight = decide && in_addr == look_addr && in_tag != look_tag;
+    if (look_in_flight) begin
+      look_mask = look_mask | in_mask;
+      look_data = look_data | (in_decision ? in_q : in_p);
+    end
+    if (in_valid && !in_last && !decide_next && in_addr == query_addr && in_tag != query_tag)
+      query_wait = 1'b1;
   end
 
   // POINTERS AND RESERVATIONS
