@@ -63,6 +63,9 @@ module msl_addsub
   logic             head_done;
   logic             head_free;
   as_cmd_t          head_cmd;  // the command that heads the queue next
+  logic             clear_now;
+  logic             wipe;  // clear or abort
+  logic             pipe_empty;
   /* verilator lint_off UNUSEDSIGNAL */
   as_cmd_t          view;  // imm bits above the scan shape are spare
   /* verilator lint_on UNUSEDSIGNAL */
@@ -260,10 +263,6 @@ module msl_addsub
   end
 
   // FRONT END STATE
-  logic clear_now;
-  logic wipe;  // clear or abort
-  logic pipe_empty;
-
   assign head_done = (cmd_go && step_done && cmd_end) || clear_now;
   assign head_free = (!fe_busy && !fe_clear) || head_done;
   assign head_cmd  = next_valid ? next_cmd : new_cmd;
