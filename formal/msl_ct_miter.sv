@@ -143,11 +143,12 @@ module msl_ct_miter
       assert (!(u_engine_a.u_seq.decoded.instr.kind == msl_ucode_pkg::UC_AS &&
                 u_engine_a.u_seq.decoded.instr.op == 4'(AS_CMP)));
       front_end_exclusive :
-      assert (!(u_engine_a.u_addsub.fe_busy && u_engine_a.u_addsub.fe_fwd) &&
+      assert (!(u_engine_a.u_addsub.cmd_started && u_engine_a.u_addsub.fe_fwd) &&
               !(u_engine_a.u_addsub.fe_busy && u_engine_a.u_addsub.fe_clear) &&
               !(u_engine_a.u_addsub.fe_fwd && u_engine_a.u_addsub.fe_clear));
       no_compare_accepted :
-      assert (!(u_engine_a.u_addsub.fe_busy && u_engine_a.u_addsub.cur.op == AS_CMP));
+      assert (!(u_engine_a.u_addsub.fe_busy && u_engine_a.u_addsub.cur.op == AS_CMP) &&
+              !(u_engine_a.u_addsub.next_valid && u_engine_a.u_addsub.next_cmd.op == AS_CMP));
       no_compare_read :
       assert (!u_engine_a.u_addsub.m1_valid || u_engine_a.u_addsub.m1_item.writes);
       no_compare_launched :
