@@ -17,17 +17,19 @@ read_sdc syn/engine/constraint.sdc
 source $platform/setRC.tcl
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
-# Floorplan and placement
-# Pins are spread round the edge, so a port path carries a wire of up to half the block.
+# Floorplan and a coarse placement
+# Pins are spread round the edge, so a port path carries a wire of up to half the block. Placement
+# stops at 30 % overflow, which is enough to place the buffers of a fanout tree.
 initialize_floorplan -utilization 50 -aspect_ratio 1 -core_space 2 -site asap7sc7p5t
 source $platform/openRoad/make_tracks.tcl
 place_pins -hor_layers M4 -ver_layers M5
-global_placement -density 0.6 -pad_left 0 -pad_right 0
+global_placement -skip_initial_place -overflow 0.3 -density 0.6 -pad_left 0 -pad_right 0
 estimate_parasitics -placement
 
 # Fanout repair
 repair_design -max_wire_length 100
 estimate_parasitics -placement
+write_db $build/$top.odb
 
 puts "SECTION design"
 report_design_area
@@ -53,4 +55,9 @@ foreach {kind from to} [list \
   puts "SECTION $kind"
   report_checks -path_delay max -digits 1 -fields $fields -from $from -to $to
 }
+
+# Every output that a combinational path reaches from an input, with its worst input
+puts "SECTION input to output, every output"
+report_checks -path_delay max -digits 1 -from $inputs -to [all_outputs] -group_path_count 1000 \
+  -endpoint_path_count 1 -format summary
 puts "SECTION end"

@@ -11,7 +11,7 @@ foreach group {SIMPLE INVBUF AO OA} {
 
 read_liberty -lib [lindex [glob $build/lib/MACRO_*.lib] 0]
 read_slang -DMSL_ASAP7_MACROS --allow-toplevel-iface-ports -f rtl/common.f -f rtl/engine/mmul.f \
-  -f rtl/engine/datapath.f syn/engine/msl_addsub_syn.sv syn/engine/msl_scalar_syn.sv \
+  -f rtl/engine/datapath.f -f rtl/engine/engine.f syn/engine/msl_addsub_syn.sv syn/engine/msl_scalar_syn.sv \
   syn/engine/msl_seq_syn.sv --top $top -I rtl/pkg
 hierarchy -check -top $top
 synth -top $top -flatten -noshare -run begin:fine
