@@ -81,7 +81,16 @@ module msl_scalar
   assign clear_all = abort || (state == ST_WAIT && cur.op == SC_CLEAR && !tok_valid);
 
   // COMMAND FRONT
-  assign cmd.ready = rst_n && !abort && (state == ST_IDLE) && !d1_valid;
+  // Ready comes from registers alone. A command taken in the abort cycle is
+  // dropped by the abort itself.
+  logic running;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) running <= 1'b0;
+    else running <= !abort;
+  end
+
+  assign cmd.ready = running && (state == ST_IDLE) && !d1_valid;
 
   // LOAD READS
   idx_t                      load_base_word;
