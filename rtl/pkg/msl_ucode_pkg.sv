@@ -167,7 +167,7 @@ package msl_ucode_pkg;
           op: opcode_e'(8'h07),
           size: size_e'(8'h04),
           entry: pc_t'(5844),
-          length: 18700
+          length: 18800
       },  // RSA_PUBLIC_RSA2048
       '{
           op: opcode_e'(8'h06),
@@ -209,7 +209,7 @@ package msl_ucode_pkg;
           op: opcode_e'(8'h08),
           size: size_e'(8'h04),
           entry: pc_t'(6724),
-          length: 9000
+          length: 9200
       },  // KEY_LOAD_RSA2048
       '{
           op: opcode_e'(8'h08),

@@ -3,7 +3,7 @@
 import rsa_common
 
 PROGRAM = ("KEY_LOAD", "RSA2048")
-LENGTH = 9000
+LENGTH = 9200
 FIRST_SLOT = 0
 
 

@@ -3,7 +3,7 @@
 import rsa_common
 
 PROGRAM = ("RSA_PUBLIC", "RSA2048")
-LENGTH = 18700
+LENGTH = 18800
 FIRST_SLOT = 0
 
 
