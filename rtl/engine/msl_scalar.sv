@@ -208,7 +208,29 @@ module msl_scalar
     end
   end
 
-  // Stage 4, carry loop. The carry is kept in two parts so the loop is a single add.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PROD_BITS:0] parts_sum;  // the two rows never carry out of the product width
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [WORD_BITS:0] acc_sum;
+
+  msl_scalar_add #(
+      .WIDTH(PROD_BITS)
+  ) u_add_parts (
+      .in_x(even_parts),
+      .in_y(odd_parts),
+      .sum (parts_sum)
+  );
+
+  msl_scalar_add #(
+      .WIDTH(WORD_BITS)
+  ) u_add_acc (
+      .in_x(acc_word),
+      .in_y(s2_prod[WORD_BITS-1:0]),
+      .sum (acc_sum)
+  );
+
+  // Stage 4, carry loop. The carry is kept in two parts, which the loop adds to
+  // each other and then to the word.
   logic [WORD_BITS+1:0] s4_total;
   logic [1:0] carry_low;
   logic [DIGIT_BITS-1:0] carry_high;
@@ -217,8 +239,22 @@ module msl_scalar
 
   // The first word of a pass starts with no carry
 
-  assign s4_total = (WORD_BITS + 2)'(s3_sum) + (WORD_BITS + 2)'(loop_carry_low) +
-      (WORD_BITS + 2)'(loop_carry_high);
+  logic [DIGIT_BITS:0] loop_carry;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [WORD_BITS+2:0] s4_wide;  // a word sum and a carry never reach the top bit
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign loop_carry = (DIGIT_BITS + 1)'(loop_carry_high) + (DIGIT_BITS + 1)'(loop_carry_low);
+
+  msl_scalar_add #(
+      .WIDTH(WORD_BITS + 2)
+  ) u_add_carry (
+      .in_x({1'b0, s3_sum}),
+      .in_y((WORD_BITS + 2)'(loop_carry)),
+      .sum (s4_wide)
+  );
+
+  assign s4_total = s4_wide[WORD_BITS+1:0];
 
   logic [4:0] pipe_busy;
   assign pipe_busy = {s0_valid, s1_valid, s2_valid, s3_valid, issue};
@@ -263,9 +299,9 @@ module msl_scalar
           s1_part[j] <= s0_shifted[DIGIT_BITS*j+:DIGIT_BITS] * s0_rdigit;
         end
       end
-      if (s1_valid) s2_prod <= even_parts + odd_parts;
+      if (s1_valid) s2_prod <= parts_sum[PROD_BITS-1:0];
       if (s2_valid) begin
-        s3_sum  <= (WORD_BITS + 1)'(acc_word) + (WORD_BITS + 1)'(s2_prod[WORD_BITS-1:0]);
+        s3_sum  <= acc_sum;
         s3_high <= s2_prod[PROD_BITS-1:WORD_BITS];
       end
       if (s3_valid) begin
@@ -302,7 +338,13 @@ module msl_scalar
   word_t                word_result;
 
   assign word_pick = (cur.op == SC_NINV) ? word_acc[0] : word_bits[0];
-  assign word_sum = (WORD_BITS + 1)'(word_acc) + (WORD_BITS + 1)'(word_pick ? word_addend : '0);
+  msl_scalar_add #(
+      .WIDTH(WORD_BITS)
+  ) u_add_word (
+      .in_x(word_acc),
+      .in_y(word_pick ? word_addend : '0),
+      .sum (word_sum)
+  );
   assign word_result = (cur.op == SC_NINV) ? word_bits : word_acc;
 
   always_ff @(posedge clk) begin
