@@ -144,8 +144,10 @@ module msl_ct_miter
                 u_engine_a.u_seq.decoded.instr.op == 4'(AS_CMP)));
       front_end_exclusive :
       assert (!(u_engine_a.u_addsub.cmd_started && u_engine_a.u_addsub.fe_fwd) &&
+              !(u_engine_a.u_addsub.cmd_started && !u_engine_a.u_addsub.fe_busy) &&
               !(u_engine_a.u_addsub.fe_busy && u_engine_a.u_addsub.fe_clear) &&
-              !(u_engine_a.u_addsub.fe_fwd && u_engine_a.u_addsub.fe_clear));
+              !(u_engine_a.u_addsub.next_valid && !u_engine_a.u_addsub.fe_busy &&
+                !u_engine_a.u_addsub.fe_clear));
       no_compare_accepted :
       assert (!(u_engine_a.u_addsub.fe_busy && u_engine_a.u_addsub.cur.op == AS_CMP) &&
               !(u_engine_a.u_addsub.next_valid && u_engine_a.u_addsub.next_cmd.op == AS_CMP));
