@@ -164,7 +164,7 @@ module msl_scalar
   always_comb begin
     m_word = '0;
     for (int unsigned w = 0; w < MAX_WORDS; w++) begin
-      if (iter == idx_t'(w) && iter < idx_t'(cur.words)) m_word = mbuf[w];
+      m_word = m_word | (mbuf[w] & {WORD_BITS{iter == idx_t'(w) && iter < idx_t'(cur.words)}});
     end
     m_shifted = (m_word << (DIGIT_BITS * pass)) | (m_prev >> (WORD_BITS - DIGIT_BITS * pass));
   end
@@ -204,7 +204,7 @@ module msl_scalar
   always_comb begin
     acc_word = '0;
     for (int unsigned w = 0; w < REG_WORDS; w++) begin
-      if (s2_iter == idx_t'(w)) acc_word = sreg[cur.reg_sel][w];
+      acc_word = acc_word | (sreg[cur.reg_sel][w] & {WORD_BITS{s2_iter == idx_t'(w)}});
     end
   end
 
@@ -509,7 +509,8 @@ module msl_scalar
   // DIGIT EXTRACTION
   // D1 picks the word holding the window and the bit below it, D2 forms the
   // digit. The window position is public, the word is not, so only selects
-  // touch the word.
+  // touch the word. Word selects here are written as an OR of masked words,
+  // which maps to a balanced tree rather than a chain of priority muxes.
   word_t                  d1_word;
   logic                   d1_below;
   sc_op_e                 d1_op;
@@ -530,8 +531,9 @@ module msl_scalar
     pick_word  = '0;
     pick_below = 1'b0;
     for (int unsigned w = 0; w < REG_WORDS; w++) begin
-      if (pick_index == WIDX_BITS'(w)) pick_word = sreg[new_cmd.reg_sel][w];
-      if (pick_index == WIDX_BITS'(w + 1)) pick_below = sreg[new_cmd.reg_sel][w][WORD_BITS-1];
+      pick_word = pick_word | (sreg[new_cmd.reg_sel][w] & {WORD_BITS{pick_index == WIDX_BITS'(w)}});
+      pick_below = pick_below |
+          (sreg[new_cmd.reg_sel][w][WORD_BITS-1] && pick_index == WIDX_BITS'(w + 1));
     end
   end
 
