@@ -14,6 +14,10 @@ module msl_seq_chk
     input logic                               aborted,
     input logic                               timed,
     input logic                               unit_abort,
+    input logic                               state_run,
+    input logic                               state_abort,
+    input logic                               in_run,
+    input logic                               in_abort,
     input logic        [                 2:0] cmd_valid,
     input logic        [                 2:0] cmd_ready,
     input mul_cmd_t                           mul_cmd,
@@ -23,6 +27,11 @@ module msl_seq_chk
     input logic        [        NUM_TAGS-1:0] tag_busy,
     input logic        [$clog2(NUM_TAGS)-1:0] next_tag
 );
+
+  // STATE COPIES
+  state_copies_agree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_run == state_run && in_abort == state_abort);
 
   // JOB TIMING
   done_at_program_end :
@@ -86,6 +95,10 @@ bind msl_seq msl_seq_chk #(
     .aborted    (aborted),
     .timed      (timed),
     .unit_abort (unit_abort),
+    .state_run  (state == JOB_RUN),
+    .state_abort(state == JOB_ABORT),
+    .in_run     (in_run),
+    .in_abort   (in_abort),
     .cmd_valid  ({sc_if.valid, as_if.valid, mul_if.valid}),
     .cmd_ready  ({sc_if.ready, as_if.ready, mul_if.ready}),
     .mul_cmd    (mul_if.cmd),

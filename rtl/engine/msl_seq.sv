@@ -60,6 +60,8 @@ module msl_seq
   } decoded_t;
 
   job_state_e state;
+  logic in_run;  // state is JOB_RUN, a copy for the issue path
+  logic in_abort;  // state is JOB_ABORT, a copy for the units and the scoreboard
   logic job_ctx;
   logic last_ctx;
   logic prog_found;
@@ -207,10 +209,14 @@ module msl_seq
 
   // JOB STATE
   // A program is padded to its fixed length. Done waits in DRAIN until the count runs
-  // out, so the cycle count never depends on how early the work ended.
+  // out, so the cycle count never depends on how early the work ended. The RUN and
+  // ABORT states have copies of their own, because the abort drives every scoreboard
+  // reset and would otherwise load the issue path.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state        <= JOB_IDLE;
+      in_run       <= 1'b0;
+      in_abort     <= 1'b0;
       job_ctx      <= 1'b0;
       last_ctx     <= 1'b1;
       start        <= 1'b0;
@@ -233,6 +239,7 @@ module msl_seq
         JOB_IDLE: begin
           if (|startable) begin
             state        <= prog_found ? JOB_RUN : JOB_SCRUB;
+            in_run       <= prog_found;
             job_ctx      <= pick_ctx;
             last_ctx     <= pick_ctx;
             start        <= 1'b1;
@@ -250,10 +257,13 @@ module msl_seq
         JOB_RUN: begin
           if (abort) begin
             state        <= JOB_ABORT;
+            in_run       <= 1'b0;
+            in_abort     <= 1'b1;
             aborted      <= 1'b1;
             fetch_enable <= 1'b0;
           end else if (ctl_done && instr.op == 4'(CTL_END)) begin
             state        <= JOB_SCRUB;
+            in_run       <= 1'b0;
             fetch_enable <= 1'b0;
           end
           if (ctl_done && instr.op == 4'(CTL_FAULT_IF) && flag_value == instr.imm[0]) fault <= 1'b1;
@@ -264,7 +274,8 @@ module msl_seq
             rejected <= 1'b1;
         end
         JOB_ABORT: begin
-          state <= JOB_SCRUB;
+          state    <= JOB_SCRUB;
+          in_abort <= 1'b0;
         end
         JOB_SCRUB: begin
           if (abort) aborted <= 1'b1;
@@ -285,7 +296,11 @@ module msl_seq
             else done_status <= ENG_OK;
           end
         end
-        default: state <= JOB_IDLE;
+        default: begin
+          state    <= JOB_IDLE;
+          in_run   <= 1'b0;
+          in_abort <= 1'b0;
+        end
       endcase
     end
   end
@@ -293,7 +308,7 @@ module msl_seq
   assign start_ctx  = job_ctx;
   assign run_ctx    = job_ctx;
   assign done_ctx   = job_ctx;
-  assign unit_abort = (state == JOB_ABORT);
+  assign unit_abort = in_abort;
 
   // FETCH
   assign advance = !decode_valid || issue || ctl_done;
@@ -355,7 +370,7 @@ module msl_seq
     issue_fwd  = (instr.kind == UC_MUL) && (mul_op_e'(instr.op[2:0]) == MUL_AB);
     // A waiting command stays valid in the abort cycle, so a unit never sees it withdrawn.
     // Whatever the unit takes then is squashed by unit_abort in the next cycle.
-    unit_op    = decode_valid && (instr.kind != UC_CTL) && (state == JOB_RUN);
+    unit_op    = decode_valid && (instr.kind != UC_CTL) && in_run;
     if (state == JOB_SCRUB) begin
       case (scrub_step)
         2'd0: begin
@@ -466,7 +481,7 @@ module msl_seq
     ctl_done    = 1'b0;
     redirect    = 1'b0;
     redirect_pc = instr.target;
-    if (decode_valid && instr.kind == UC_CTL && state == JOB_RUN && !abort) begin
+    if (decode_valid && instr.kind == UC_CTL && in_run && !abort) begin
       case (uc_ctl_e'(instr.op))
         CTL_END, CTL_SYNC: ctl_done = all_idle && units_idle;
         CTL_FAULT_IF, CTL_ZERO_IF, CTL_INVALID_IF, CTL_REJECT_IF: ctl_done = !flag_pending;
@@ -521,7 +536,7 @@ module msl_seq
       cmp_tag    <= '0;
       flag_value <= 1'b0;
     end else begin
-      if (state == JOB_ABORT) next_tag <= '0;
+      if (in_abort) next_tag <= '0;
       else if (issue) next_tag <= next_tag + 1'b1;
       if (issue && decoded.flag) cmp_tag <= next_tag;
       if (as_if.flag_valid) flag_value <= as_if.flag;
@@ -534,7 +549,7 @@ module msl_seq
   ) u_sb (
       .clk         (clk),
       .rst_n       (rst_n),
-      .flush       (state == JOB_ABORT),
+      .flush       (in_abort),
       .issue       (issue),
       .issue_tag   (next_tag),
       .issue_rd    (lock_rd),
