@@ -19,7 +19,7 @@ time-engine:
 
 time-engine-%: time-engine-libs
 	@rm -f $(ENG_SYN_BUILD)/$*.v $(ENG_SYN_BUILD)/$*.timing.txt
-	ENG_SYN_BUILD=$(ENG_SYN_BUILD) ENG_SYN_TOP=$* \
+	ENG_SYN_BUILD=$(ENG_SYN_BUILD) ENG_SYN_TOP=$* ENG_ABC_SCRIPT="$(ENG_ABC_SCRIPT)" \
 	  $(SYN_NICE) $(YOSYS) -q -l $(ENG_SYN_BUILD)/$*.yosys.log -c syn/engine/synth.tcl
 	ENG_SYN_BUILD=$(ENG_SYN_BUILD) ENG_SYN_TOP=$* ENG_PLATFORM_DIR=$(ENG_PLATFORM_DIR) \
 	  $(SYN_NICE) openroad -no_init -no_splash -exit syn/engine/sta.tcl > $(ENG_SYN_BUILD)/$*.timing.txt 2>&1

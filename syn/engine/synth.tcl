@@ -21,8 +21,14 @@ techmap
 opt -fast
 dfflibmap -liberty $seq_lib
 
-# Plain mapper, as for the other units. Fanout is repaired after placement.
-set abc_args [list -D 2500 -script "+strash;dc2;strash;dch,-f;map,-D,2500"]
+# Plain mapper, as for the other units. Fanout is repaired after placement. Note that dc2
+# folds a parallel-prefix carry back into a ripple when the unloaded estimate meets -D, so
+# ENG_ABC_SCRIPT can name another script to compare.
+set abc_script "+strash;dc2;strash;dch,-f;map,-D,2500"
+if {[info exists ::env(ENG_ABC_SCRIPT)] && $::env(ENG_ABC_SCRIPT) ne ""} {
+  set abc_script $::env(ENG_ABC_SCRIPT)
+}
+set abc_args [list -D 2500 -script $abc_script]
 foreach lib $libs {
   lappend abc_args -liberty $lib
 }
