@@ -81,7 +81,16 @@ module msl_scalar
   assign clear_all = abort || (state == ST_WAIT && cur.op == SC_CLEAR && !tok_valid);
 
   // COMMAND FRONT
-  assign cmd.ready = rst_n && !abort && (state == ST_IDLE) && !d1_valid;
+  // Ready comes from registers alone. A command taken in the abort cycle is
+  // dropped by the abort itself.
+  logic running;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) running <= 1'b0;
+    else running <= !abort;
+  end
+
+  assign cmd.ready = running && (state == ST_IDLE) && !d1_valid;
 
   // LOAD READS
   idx_t                      load_base_word;
@@ -155,7 +164,7 @@ module msl_scalar
   always_comb begin
     m_word = '0;
     for (int unsigned w = 0; w < MAX_WORDS; w++) begin
-      if (iter == idx_t'(w) && iter < idx_t'(cur.words)) m_word = mbuf[w];
+      m_word = m_word | (mbuf[w] & {WORD_BITS{iter == idx_t'(w) && iter < idx_t'(cur.words)}});
     end
     m_shifted = (m_word << (DIGIT_BITS * pass)) | (m_prev >> (WORD_BITS - DIGIT_BITS * pass));
   end
@@ -195,11 +204,33 @@ module msl_scalar
   always_comb begin
     acc_word = '0;
     for (int unsigned w = 0; w < REG_WORDS; w++) begin
-      if (s2_iter == idx_t'(w)) acc_word = sreg[cur.reg_sel][w];
+      acc_word = acc_word | (sreg[cur.reg_sel][w] & {WORD_BITS{s2_iter == idx_t'(w)}});
     end
   end
 
-  // Stage 4, carry loop. The carry is kept in two parts so the loop is a single add.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PROD_BITS:0] parts_sum;  // the two rows never carry out of the product width
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [WORD_BITS:0] acc_sum;
+
+  msl_scalar_add #(
+      .WIDTH(PROD_BITS)
+  ) u_add_parts (
+      .in_x(even_parts),
+      .in_y(odd_parts),
+      .sum (parts_sum)
+  );
+
+  msl_scalar_add #(
+      .WIDTH(WORD_BITS)
+  ) u_add_acc (
+      .in_x(acc_word),
+      .in_y(s2_prod[WORD_BITS-1:0]),
+      .sum (acc_sum)
+  );
+
+  // Stage 4, carry loop. The carry is kept in two parts, which the loop adds to
+  // each other and then to the word.
   logic [WORD_BITS+1:0] s4_total;
   logic [1:0] carry_low;
   logic [DIGIT_BITS-1:0] carry_high;
@@ -208,8 +239,22 @@ module msl_scalar
 
   // The first word of a pass starts with no carry
 
-  assign s4_total = (WORD_BITS + 2)'(s3_sum) + (WORD_BITS + 2)'(loop_carry_low) +
-      (WORD_BITS + 2)'(loop_carry_high);
+  logic [DIGIT_BITS:0] loop_carry;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [WORD_BITS+2:0] s4_wide;  // a word sum and a carry never reach the top bit
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign loop_carry = (DIGIT_BITS + 1)'(loop_carry_high) + (DIGIT_BITS + 1)'(loop_carry_low);
+
+  msl_scalar_add #(
+      .WIDTH(WORD_BITS + 2)
+  ) u_add_carry (
+      .in_x({1'b0, s3_sum}),
+      .in_y((WORD_BITS + 2)'(loop_carry)),
+      .sum (s4_wide)
+  );
+
+  assign s4_total = s4_wide[WORD_BITS+1:0];
 
   logic [4:0] pipe_busy;
   assign pipe_busy = {s0_valid, s1_valid, s2_valid, s3_valid, issue};
@@ -254,9 +299,9 @@ module msl_scalar
           s1_part[j] <= s0_shifted[DIGIT_BITS*j+:DIGIT_BITS] * s0_rdigit;
         end
       end
-      if (s1_valid) s2_prod <= even_parts + odd_parts;
+      if (s1_valid) s2_prod <= parts_sum[PROD_BITS-1:0];
       if (s2_valid) begin
-        s3_sum  <= (WORD_BITS + 1)'(acc_word) + (WORD_BITS + 1)'(s2_prod[WORD_BITS-1:0]);
+        s3_sum  <= acc_sum;
         s3_high <= s2_prod[PROD_BITS-1:WORD_BITS];
       end
       if (s3_valid) begin
@@ -293,7 +338,13 @@ module msl_scalar
   word_t                word_result;
 
   assign word_pick = (cur.op == SC_NINV) ? word_acc[0] : word_bits[0];
-  assign word_sum = (WORD_BITS + 1)'(word_acc) + (WORD_BITS + 1)'(word_pick ? word_addend : '0);
+  msl_scalar_add #(
+      .WIDTH(WORD_BITS)
+  ) u_add_word (
+      .in_x(word_acc),
+      .in_y(word_pick ? word_addend : '0),
+      .sum (word_sum)
+  );
   assign word_result = (cur.op == SC_NINV) ? word_bits : word_acc;
 
   always_ff @(posedge clk) begin
@@ -458,7 +509,8 @@ module msl_scalar
   // DIGIT EXTRACTION
   // D1 picks the word holding the window and the bit below it, D2 forms the
   // digit. The window position is public, the word is not, so only selects
-  // touch the word.
+  // touch the word. Word selects here are written as an OR of masked words,
+  // which maps to a balanced tree rather than a chain of priority muxes.
   word_t                  d1_word;
   logic                   d1_below;
   sc_op_e                 d1_op;
@@ -479,8 +531,9 @@ module msl_scalar
     pick_word  = '0;
     pick_below = 1'b0;
     for (int unsigned w = 0; w < REG_WORDS; w++) begin
-      if (pick_index == WIDX_BITS'(w)) pick_word = sreg[new_cmd.reg_sel][w];
-      if (pick_index == WIDX_BITS'(w + 1)) pick_below = sreg[new_cmd.reg_sel][w][WORD_BITS-1];
+      pick_word = pick_word | (sreg[new_cmd.reg_sel][w] & {WORD_BITS{pick_index == WIDX_BITS'(w)}});
+      pick_below = pick_below |
+          (sreg[new_cmd.reg_sel][w][WORD_BITS-1] && pick_index == WIDX_BITS'(w + 1));
     end
   end
 
