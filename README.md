@@ -13,7 +13,8 @@ a fuse port.
 
 The register, descriptor and completion formats of both builds are specified
 in `doc/interface.rst`. The multiplier's design is in `doc/multiplier.rst`,
-and the design review table in `doc/design_review.rst`.
+the port budgets of the units in `doc/timing.rst`, and the design review
+table in `doc/design_review.rst`.
 
 ## Block diagram
 
@@ -55,9 +56,11 @@ and the design review table in `doc/design_review.rst`.
 
 The test command is `make ci`. It runs `lint` (Verilator -Wall and slang on
 both builds, waivers with their reasons in `rtl/lint/verilator.vlt`, and a
-Verible format check), `elab` (one Yosys read_slang of both builds, and every
-distinct module netlist checked once for latches, combinational loops,
-undriven nets and variables, and multiply driven nets), the constant-time proof
+Verible format check), `elab` (Yosys reads each unit top with read_slang and
+runs its own checks on it: `hierarchy -check`, `proc`, `check -assert
+-nolatches` for combinational loops, multiply driven and undriven nets and
+latches, and a `select -assert-none` on variable bits that the frontend ties
+to x because nothing assigns them), the constant-time proof
 `formal-ct`, every test target on fixed seeds and the 31 mutant rows as one
 scheduled make run, and ends with a line `N passed, N failed`. Single targets
 are `make lint`, `make elab`, `make test`, `make mutants` and the test targets
@@ -161,9 +164,19 @@ Every check writes its wall, user and system seconds beside its log in
 `build/logs`, with the peak memory of its largest process in a `.rss` file,
 and so do the shared builds (`top-bench`, `top-one-bench`, `engine-bench`,
 `dispatch-bench`, `dispatch-one-bench`). Each top-level test has its own
-time file in `build/top/logs`. The elaboration of both builds is one run
-shared by `elab-dpu` and `elab-rot` under a lock, reused when a stamp of the
-sources, the scripts and the Yosys version matches.
+time file in `build/top/logs`.
+
+The elaboration is one Yosys run per unit top: `elab-engine` takes
+`msl_engine` flat, and `elab-dpu` and `elab-rot` take `msl_pke` and
+`msl_pke_rot` flat with the engines as black boxes (read_slang cannot make
+a module with interface ports a black box, so the build tops are read with
+their hierarchy and Yosys' `blackbox` command is applied there). Both builds
+instantiate the engine with the same parameters, so `elab-engine` covers
+the engines of both. Loops through an engine port are not seen by Yosys,
+and Verilator finds them in `make lint`. A planted latch, combinational
+loop, undriven net and doubly driven net each made `elab-dpu`, and so `make
+elab`, fail, shown on scratch copies of the tree with one fault each in
+`msl_entropy`.
 
 Other targets outside `make ci`: `formal-ct-ci`, `formal-ct-leak`,
 `formal-ct-sim`, `formal-long`, `formal-qm-deep`, `formal-qm-prove`,
@@ -457,31 +470,50 @@ Each line is a failing test, a missed target or a feature not built yet.
   and `-384-pair`). The new assertions of the multiplier checker (one pick
   to lane latency, the streamed guard word) have not been shown to fire on a
   planted fault.
-- In `make synth-mmul` the multiplier's quotient path closes its third stage
-  (+311 ps into the lane register), but the 16 by 16 digit products of its
-  second stage and of the a·c multiplier miss by 6 and 51 ps (-50.8 ps
-  worst in the `msl_mmul_quot_syn` shell). Each digit product written out
-  as sixteen AND rows, a carry-save tree and a prefix add met 2.5 ns in the
-  same run (+79 ps worst in the shell, +300 and +274 ps on the two product
-  stages, a fifth more cells), with every multiplier and engine test
-  passing. It was not adopted, because Verilator evaluates every row of
-  that tree in every cycle: side by side, `test-engine-x25519` took 109
-  CPU-seconds against 88 and the engine build 199 against 181, which the
-  CI budget cannot take. Yosys' `-booth` mapping of the plain product was
-  also tried and missed by 654 ps. The drain and the operand store miss by
-  8,246 and 14,529 ps, the preparation multiplier by 28,001 ps from its
-  inputs, and the beat issue by 10,885 ps (6,026 register to register), on
-  unbuffered nets that select or load a whole 512-bit row or fan out the
-  slot number (unplaced netlist, a few cells of logic on each path).
-- `msl_ram_1p_chk` checks `address_in_range` in every cycle, reset
-  included. With other random start-up values (seen when the top-level
-  testbench renamed its DUT instance) it fired at the first clock edge on
-  the RAM of the key store's group 3, while the registers still held their
-  start-up values. The tree passes with seed 1. The assertion is not yet gated by reset.
-- A zeroization request that arrives in the cycle its own slot's sweep
-  ends restarts that sweep (found by the key store proof). Requests
-  repeated at that rate would keep `key_busy` high and could hold an FLR
-  acknowledgement past its bound. This has not been simulated.
+- Every 16 by 16 digit product of the multiplier (lanes, quotient path, both
+  low multipliers) is formed from partial-product rows, a carry-save tree and
+  a prefix add (`msl_mmul_digit`), and the quotient shell, the lane shell and
+  the early word 0 meet 2.5 ns in `make synth-mmul` (+237, +279 and +86 ps,
+  unplaced). The drain, the operand store, the beat issue, the slot control,
+  the accumulator and the resolve pipe still miss there, on unbuffered nets
+  that select or load a whole 512-bit row or fan out a slot number or valid
+  bit (2,050 loads on the issue stage's address valid bit), not on logic
+  depth. One-hot copy selects in the store and a masked modulus row in the
+  issue stage made both worse (-650 and -7,442 ps) and were not kept. These
+  paths need the buffering of placement, and no multiplier module has been
+  placed yet.
+- The early word 0 (`msl_mmul_head`) takes its quotient from two forms,
+  T·n' mod 4 and -T·N mod 4, which agree for every odd modulus, so synthesis
+  keeps two select drivers of half the fanout each. For an even modulus the
+  two halves of word 0 would disagree with the resolved row and the
+  checker's `head_matches_row` would fire. Every modulus the programs use is
+  odd, and no test runs the multiplier on an even one.
+- `test-ct-pair` keeps loops rolled, so the carry-save loops of the digit
+  products run as loops in both engines, and its run took 29.9 CPU-seconds
+  against 13.7 before the digit products changed form (`make test-ct-pair`
+  on a loaded machine).
+- Zeroize commands from the PF can hold a reset set's acknowledgement for
+  ever. The key store acknowledges a set that has an FLR only when no slot
+  at all is marked (`key_busy` low), not when the set's own slots are clear.
+  A zeroize command that meets the end of its slot's sweep keeps that slot
+  marked for another pass, so a PF that times one command per pass of the
+  sweep (43 cycles at full size) keeps `key_busy` high, even with slots the
+  set does not own, and no function of the set gets `flr_done`.
+  `formal-keystore-ack` (outside CI) fails `set_acked_within_bound` at
+  cycle 30, and its cover finds the key store back in the same sweep state
+  after one command (cycles 13 and 26). The checker's
+  `set_acked_within_bound` (512 cycles) holds the same bound in simulation,
+  where no test repeats commands during a set.
+- `msl_ram_1p_chk` checks `address_in_range` from the second clock edge on,
+  because the RAM wrapper has no reset port and its enable and address hold
+  start-up values at the first edge.
+- The fetch-to-completion bound (`completion_within_bound` of
+  `msl_qm_chk`, run by `test-qm`) is computed from the longest memory and
+  dispatcher waits seen. In `test-qm` it came to 455,282 cycles against an
+  oldest entry of 728, so it catches only a hang. Its proof
+  (`formal-qm-progress`, outside CI) reaches the first completion take at
+  cycle 19 and has no counterexample within 20 cycles, where no entry is old
+  enough for the bound to matter.
 - Timing at 2.5 ns is not met in the unplaced netlists (table above), and
   only `msl_dma` has been placed. `make synth-pke` finished once, on a copy
   of the tree from before this tree's multiplier split and new programs
@@ -521,131 +553,111 @@ Each line is a failing test, a missed target or a feature not built yet.
   Each harness elaborates the unit on a copy of `msl_pkg` with the sizes
   given in `formal/units.mk`. The register block, the reset bus, the memory
   and the neighbouring units are free inputs under the protocol assumptions
-  written in the harness. With the key store and dispatcher harnesses below,
-  the whole target took 89 CPU-seconds (92 s of wall time).
+  written in the harness. The whole target took 155 CPU-seconds on a loaded
+  machine (`make formal`).
 
   | target | sizes | result | CPU |
   |---|---|---|---|
-  | `formal-qm` | 2 queues and functions, rings of 4, 4 job-table entries | no counterexample within 18 cycles | 34 s |
-  | `formal-dma`, reads | 2 functions, 4 AXI IDs, requests of 1 to 64 bytes, writes idle | no counterexample within 11 cycles | 21 s |
-  | `formal-dma`, writes | the same with reads idle | no counterexample within 16 cycles | 20 s |
-  | `formal-keystore` | 2 slots and 2 functions, full slot size, RAM words cut to 2 bits | no counterexample within 32 cycles | 7 s |
-  | `formal-dispatch` | one engine, 2 functions, 4 job tags, 2 slots | no counterexample within 10 cycles | 13 s |
+  | `formal-qm` | 2 queues and functions, rings of 4, 4 job-table entries | no counterexample within 18 cycles | 19 s |
+  | `formal-dma`, reads | 2 functions, 4 AXI IDs, requests of 1 to 64 bytes, writes idle | no counterexample within 11 cycles | 6 s |
+  | `formal-dma`, writes | the same with reads idle | no counterexample within 16 cycles | 7 s |
+  | `formal-keystore` | 2 slots and 2 functions, full slot size, RAM words cut to 2 bits | no counterexample within 32 cycles | 5 s, cover 3 s |
+  | `formal-keystore`, FLR run | the same, copies and tamper idle | no counterexample within 60 cycles | 25 s, cover 5 s |
+  | `formal-dispatch` | one engine, 2 functions, 4 job tags, 2 slots | no counterexample within 15 cycles (bitwuzla) | 54 s, cover 16 s |
+
+  Outside CI:
+
+  | target | sizes | result | CPU |
+  |---|---|---|---|
+  | `formal-keystore-flr-prove` | as the FLR run | every property holds in every reachable state (abc pdr) | 188 s |
+  | `formal-qm-progress` | as `formal-qm`, no resets or tamper, every wait at most one cycle | no counterexample within 20 cycles | 10 s, cover 3 s |
+  | `formal-keystore-ack` | as the FLR run, loads idle too | counterexample at cycle 30 (known issue above) | cover 2 s |
+  | `formal-dispatch-deep` | as `formal-dispatch` | no counterexample within 18 cycles | 424 s |
+  | `formal-dma-prove`, each path alone | as `formal-dma` | abc pdr stopped at 20 minutes, frames 10 and 16 | |
+  | `formal-qm-prove` with the progress assumptions | as `formal-qm-progress` | abc pdr stopped at 20 minutes | |
 
   - Queue manager. Descriptor reads and completion writes of each queue
     follow ring order, each completion names its own SQ slot and phase, a
     fetched descriptor has at most one completion, and none is missing once
     the queue is idle. The last two are checked only while the queue has had
     no completion-write error and no job dropped by a function reset since
-    its ring restarted. Job-table and completion-path stalls, DESC_ERROR,
-    tamper and function resets are free.
-  - The CI bound of 18 cycles reaches no completion write. A cover run of
-    the same harness found the first one at cycle 23, because a descriptor
-    takes eight beats and the completion path six states. In CI the queue
-    manager proof therefore covers the fetch side only (ring order of the
-    descriptor reads and no refetch of a pending slot). `formal-qm-deep`
-    (outside CI) runs the same harness to 28 cycles. Its first run found a
-    counterexample at cycle 23: a descriptor whose last beat came in the
-    first cycle of its function's reset was kept in the job register of
-    `msl_qm_fetch` and offered to the dispatcher once the reset ended,
-    after its table entry had been freed and reused. The register is no
-    longer loaded in that cycle. On the fixed tree the harness had no
-    counterexample in cycles 0 to 23 after 20 minutes of wall time, and the
-    run to 28 cycles has not finished.
+    its ring restarted. The CI bound of 18 cycles reaches no completion
+    write (the first comes at cycle 23), so in CI the proof covers the fetch
+    side only. `formal-qm-deep` (outside CI) runs the harness to 28 cycles
+    and has not finished.
   - DMA. At most 16 reads and 8 writes are outstanding on AXI, an accepted
     request gets at most one last word or response, no word of a voided ID
     or of a reset function reaches its client, and an ID shown idle has no
-    unanswered read. The slave answers the bursts of one ID in order. A cover
-    run of the harness with both paths reached the first delivered read in
-    8 cycles and the first write response in 12. The read bound is too short
-    for 16 outstanding reads, and whether the write bound reaches 8
-    outstanding writes has not been checked.
-  - `make formal-long` runs `formal-qm-deep` and abc pdr on the queue
-    manager and on the DMA with both paths. The pdr runs were stopped
-    unfinished after 50 minutes (queue manager) and 60 minutes (DMA), so
-    nothing is proved unbounded.
-  - Key store (`formal-keystore`, 2 slots and 2 functions at the full slot
-    size). A copy is granted only to a function in the slot's owner mask
+    unanswered read. A cover run with both paths reached the first
+    delivered read in 8 cycles and the first write response in 12 on the
+    tree before the memory master took its requests from copies, which adds
+    a cycle to each request. The covers were not run again, and the read
+    bound is too short for 16 outstanding reads.
+  - Key store. A copy is granted only to a function in the slot's owner mask
     with the slot's type and generation, every row on the copy port belongs
-    to a granted copy, and a copy whose slot changed while its rows were
-    read ends revoked. One freely chosen row of one slot is followed from
-    the load port, and in a clean copy it must hold the words loaded since
-    the reservation, with zeros elsewhere. The latest zeroization request
-    of a slot ends within 13 cycles per slot of the store (26 here, 416 at
-    full size). The age is counted from the latest request, because a
-    request that arrives as its slot's sweep ends restarts that sweep, so
-    a slot that is asked again and again stays marked and keeps key_busy
-    high (a first run with the age counted from the mark failed at cycle
-    27). The dispatcher is free, except that it loads only slots it
-    reserved, one load at a time, with the words of a row together. The
-    RAM is replaced by a stand-in that keeps two bits of each word, and
-    loaded words have no other bits set. abc bmc3 is used because smtbmc
-    on the full-width RAM took 105 CPU-seconds to reach cycle 27.
-  - Key store results. There is no counterexample within 32 cycles (7
-    CPU-seconds, and 7 for the cover run). The cover run reaches the end of
-    the reset zeroization at cycle 13 and a clean copy of loaded words at
-    cycle 30. A zeroization of a loaded key ends only at cycle 40, so
-    `formal-keystore-deep` (outside CI) runs the same harness to 41 cycles.
-    Its one run was stopped after 70 minutes with no counterexample in
-    cycles 0 to 38, so it has not finished. abc pdr
-    (`formal-keystore-prove`) was stopped unfinished at frame 30 after 15
-    minutes.
-  - Dispatcher (`formal-dispatch`, one engine, 2 functions, 4 job tags, 2
-    slots). Every end names a live job, and every live job is held by
+    to a granted copy, a copy whose slot changed while its rows were read
+    ends revoked, and one freely chosen row loaded since the reservation
+    reaches a clean copy unchanged. The latest zeroization request of a slot
+    ends within 13 cycles per slot of the store (26 here, 416 at full size).
+    Every slot whose owner mask holds an FLR function of a set is swept to
+    zero and is neither valid nor loading within 12 cycles per slot and two
+    (26 here, 386 at full size), whatever zeroize commands arrive meanwhile,
+    and is unmarked at the ack. The copy tracking, the request age and the
+    owner test are one module (`rtl/chk/msl_keystore_track.sv`) that the
+    harness and `msl_keystore_chk` share. The RAM is a stand-in that keeps
+    two bits of each word, and abc bmc3 is used because smtbmc on the
+    full-width RAM took 105 CPU-seconds to reach cycle 27.
+  - Dispatcher. Every end names a live job, and every live job is held by
     decode, the queue, the stager, a context or the end register, so a
     started job ends at most once and is not lost unless a function reset
     drops it. No staging write, unload read or zeroize reaches the context
-    that the engine runs. The queue manager, DMA, key store, entropy source
-    and engine are free models. Descriptor fields and data words are
-    narrowed to a few free bits, and a data word is 0, 1 or near the top of
-    its range.
-  - Dispatcher results. There is no counterexample within 10 cycles (13
-    CPU-seconds, and 11 for the cover run). The cover run reaches a job end
-    from decode at cycle 5. Separate cover runs found the first staging
-    write at cycle 8, the first engine start at cycle 12, a staging write
-    into the other context while a program runs at cycle 14, the first end
-    of a job that ran on the engine at cycle 17, and no unload read within
-    15 cycles. The CI bound therefore checks staging writes only while no
-    program runs. `formal-dispatch-deep` (outside CI) runs the harness to
-    15 cycles, with no counterexample (776 CPU-seconds, 37 minutes of wall
-    time), and its cover run reaches the staging write beside a running
-    program at cycle 14. No unbounded proof of the dispatcher was tried,
-    because the AIG flow that abc needs rejects its x constants.
+    that the engine runs. The CI bound of 15 cycles reaches a staging write
+    into the other context while a program runs (cycle 14), but no unload
+    and no end of a job that ran on the engine (cycle 17).
   - Planted bugs, each on a copy of one RTL file: a copy granted without
-    the owner-mask check fails `copy_grant_checked` at cycle 27, an end
+    the owner-mask check fails `copy_grant_checked` at cycle 27, an FLR that
+    ignores the owner mask fails `slot_of_set_cleared` at cycle 26, an end
     register that is not cleared by end_ready fails `end_of_live_job` at
     cycle 6, and a decode that leaves D_END whether or not its end was
     taken fails `live_job_held` at cycle 9.
-  - With both harnesses `make formal` took 89 CPU-seconds (92 s of wall
-    time).
-  - These properties are also concurrent assertions in `msl_keystore_chk`
-    and `msl_dispatch_chk`, run by `test-keystore`, `test-dispatch` and
+  - Each property is also a concurrent assertion in the unit's checker
+    (`msl_qm_chk`, `msl_dma_chk`, `msl_keystore_chk`, `msl_dispatch_chk`),
+    run by `test-qm`, `test-dma`, `test-keystore`, `test-dispatch` and
     `test-dispatch-one-engine`.
   - Not done: a bound on the time from a job's start to its end, a bound
-    that reaches an unload, the fetch-to-completion progress bound, and a
-    write that is answered at least once.
-  - The properties are also concurrent assertions in `msl_qm_chk` and
-    `msl_dma_chk`, run by `test-qm` and `test-dma`. The reset bus enters each
-    harness in one section (RESET BUS), so the change to a set of functions
-    per request touches only that section and the `reset_hits` function.
+    that reaches an unload, and a write that is answered at least once.
+    Only the key store's FLR model is proved unbounded.
 - Function resets are served in sets (`test-top` cases `flr_all_vfs`,
   `flr_stagger`, `flr_meet` and `reset_alone`). The worst `flr_done` measured
-  is 1,014 cycles, for a PF FLR that waited behind a set of VFs, and 712 for
+  is 1,012 cycles, for a PF FLR that waited behind a set of VFs, and 708 for
   all 63 VFs reset in one cycle. The bound of 2,000 cycles assumes that the
   memory finishes every burst within 300 cycles of its AR or AW request, as
-  the specification now states, which gives a set of at most about 935
-  cycles. That derivation has not been measured at its worst case: it takes
-  the unloader to offer one word a cycle (read from the RTL) and allows 150
-  cycles for the dispatcher's acknowledgement (138 to 142 measured).
-- The review rows F2, F4, F6 and F8 of reset sets are fixed in the
-  specification, and each row lists what is not tested: a rising enable
-  while a disable waits, the late completion after a disable set, tamper
-  during a disable set, and a KEY_LOAD's timing against `flr_done` and a
-  reservation made during the set.
-- A completion of a disabled function can still sit at the DMA after its
-  disable set. If an FLR of the same function then waits behind another
-  set, that completion is not held. The RTL and the queue-manager checker
-  share this gap.
+  the specification states, which gives a set of at most about 935 cycles.
+  `longest_set` (`test-top-long`) answers every burst at that bound, fills
+  the port with four RSA-4096 jobs, a PF KEY_LOAD and 16 control jobs, gives
+  the victim 31 of the 32 slots and samples its FLR one cycle after its
+  first result burst was taken. Its set took 402 cycles, with 1 read and 8
+  writes outstanding in the first cycle. The derivation's case was not
+  reached: the block never had more than 9 reads outstanding in this
+  traffic, because it stages one job at a time, and the victim's result
+  bursts waited only for the first of the 8 outstanding writes.
+- The meets of the specification's table with a rising enable in a disable
+  (`meet_enable_rise`), tamper in a disable (`meet_disable_tamper`), a
+  completion begun before a disable (`meet_disable_cpl`) and KEY_LOADs met
+  by FLRs and disables (`meet_key_load`) run in `test-top`. A completion
+  kept at the queue manager over a disable and then met by an FLR of the
+  same function is specified but not reached by any test.
+- `meet_key_load` fails: after an FLR of VF 2 cancels a PF KEY_LOAD whose
+  mask holds VF 2, the slot reads empty in the first cycle after
+  `flr_done[2]`, but a new KEY_LOAD of that slot ends KEY_ACCESS while the
+  cancelled load still runs (about 8,800 cycles). Once the cancelled load
+  has ended, the slot loads as usual. The specification lets the empty slot
+  be reserved at once.
+- The memory master takes a client request from copies made in the cycle
+  before the handshake, so its ready outputs do not depend on the request
+  inputs, and each request is taken one cycle later than before. The top
+  level figures of this tree were measured with it. `m_axi_bready` takes one
+  B response every other cycle at most.
 - The queue manager's completion request (`cpl_wr.req_valid`) now depends
   combinationally on `func_enable` through a 64-to-1 select, so that a
   completion is held while its function's reset waits. This path has not
