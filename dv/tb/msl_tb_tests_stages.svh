@@ -6,8 +6,18 @@
 // window, and +SCALING_SIGNS=n gives the number of signs, spread over the
 // queues in turn. With +SCALING_LONG=n, four more queues, one per function,
 // hold n RSA_PUBLIC jobs at 4,096 bits each and are rung ahead of the signs.
+//
+// +SCALING_LONG_KIND=sign2048 or sign4096 makes the long jobs RSA CRT signs
+// on a key loaded into a slot of the long queues' functions. They go to
+// +SCALING_LONG_QUEUES queues (2 by default) with a queue cap of 1, and are
+// rung once +SCALING_LONG_AFTER signs have completed (one round by default),
+// so the window holds them and fewer engines than the build has.
 localparam longint SIGN_PROGRAM_CYCLES = 50_000;
 localparam longint PUBLIC_4096_PROGRAM_CYCLES = 67_600;
+localparam longint RSA_SIGN_2048_PROGRAM_CYCLES = 196_500;
+localparam longint RSA_SIGN_4096_PROGRAM_CYCLES = 1_577_500;
+localparam int LONG_QUEUE = 50;
+localparam int LONG_SLOT = 2;
 
 // RSA_PUBLIC at 4,096 bits, submitted without waiting for it
 function msl_tb_job long_job(int q, msl_tb_rsa_key key, output num_t result);
@@ -34,16 +44,51 @@ function msl_tb_job long_job(int q, msl_tb_rsa_key key, output num_t result);
   return job;
 endfunction
 
+function longint program_cycles(msl_tb_job job);
+  if (job.is_sign) return SIGN_PROGRAM_CYCLES;
+  if (job.desc.opcode == 8'h06)
+    return (job.desc.size == 8'd4) ? RSA_SIGN_2048_PROGRAM_CYCLES : RSA_SIGN_4096_PROGRAM_CYCLES;
+  return PUBLIC_4096_PROGRAM_CYCLES;
+endfunction
+
 // Engine cycles of a job inside [from, to], taking its run as the program
 // length before its first result write
 function longint busy_inside(msl_tb_job job, longint from, longint to);
-  longint length = job.is_sign ? SIGN_PROGRAM_CYCLES : PUBLIC_4096_PROGRAM_CYCLES;
   longint run_end = job.first_result_cycle;
-  longint run_start = run_end - length;
+  longint run_start = run_end - program_cycles(job);
   if (run_end < 0) return 0;
   if (run_start < from) run_start = from;
   if (run_end > to) run_end = to;
   return (run_end > run_start) ? run_end - run_start : 0;
+endfunction
+
+function int signs_done(msl_tb_job jobs[$]);
+  int count = 0;
+  foreach (jobs[i]) if (jobs[i].done) count++;
+  return count;
+endfunction
+
+// A P-256 sign must complete while each RSA sign runs, because the long
+// queues hold fewer engines than the build has.
+function void check_signs_flow(msl_tb_job jobs[$], msl_tb_job long_jobs[$]);
+  foreach (long_jobs[j]) begin
+    longint run_end = long_jobs[j].first_result_cycle;
+    longint run_start = run_end - program_cycles(long_jobs[j]);
+    int during = 0;
+    int later = 0;
+    if (run_end < 0) continue;
+    foreach (jobs[i]) begin
+      if (!jobs[i].done) continue;
+      if (jobs[i].cpl_cycle > run_start && jobs[i].cpl_cycle < run_end) during++;
+      if (jobs[i].cpl_cycle >= run_end) later++;
+    end
+    if (during == 0 && later > 0)
+      msl_tb_report::error($sformatf(
+                           "no P-256 sign completed while %s ran, %0d completed after it",
+                           long_jobs[j].describe(),
+                           later
+                           ));
+  end
 endfunction
 
 task t_scaling();
@@ -51,35 +96,71 @@ task t_scaling();
   int per_queue = 2;
   int signs;
   int long_per_queue = 0;
+  int long_queues;
+  int long_after;
+  int long_bits = 0;
+  string long_kind = "public4096";
+  msl_tb_rsa_key key;
   msl_tb_job jobs[$];
   msl_tb_job long_jobs[$];
   num_t long_results[$];
   longint done_at[$];
   longint busy;
+  longint long_busy;
   int first, last;
   real rate;
   void'($value$plusargs("SCALING_PER_QUEUE=%d", per_queue));
   void'($value$plusargs("SCALING_LONG=%d", long_per_queue));
+  void'($value$plusargs("SCALING_LONG_KIND=%s", long_kind));
+  long_queues = 4;
+  if (long_kind == "sign2048") long_bits = 2048;
+  else if (long_kind == "sign4096") long_bits = 4096;
+  else if (long_kind != "public4096")
+    msl_tb_report::error($sformatf("unknown long job kind '%s'", long_kind));
+  if (long_bits > 0) long_queues = 2;
+  void'($value$plusargs("SCALING_LONG_QUEUES=%d", long_queues));
+  long_after = num_engines;
+  void'($value$plusargs("SCALING_LONG_AFTER=%d", long_after));
   signs = 16 * per_queue;
   void'($value$plusargs("SCALING_SIGNS=%d", signs));
-  max_cycles = 64'(signs) * 70_000 + 64'(long_per_queue) * 4 * 90_000 + 200_000;
+  if (long_bits > 0)
+    max_cycles = 64'(signs) * 70_000 + 64'(long_per_queue * long_queues) *
+        ((long_bits == 2048) ? 240_000 : 1_640_000) + 300_000;
+  else max_cycles = 64'(signs) * 70_000 + 64'(long_per_queue) * 4 * 90_000 + 200_000;
   start();
   for (int i = 0; i < 16; i++) host.setup_queue(3 * i + 1, funcs[i%4], 3, 1, 1, 4);
 
   // long jobs first, at the head of their own queues
-  if (long_per_queue > 0) begin
-    msl_tb_rsa_key key = rsa_key("rsa4095");
-    for (int i = 0; i < 4; i++) host.setup_queue(50 + i, funcs[i], 3, 1, 1, 4);
+  if (long_per_queue > 0 && long_bits == 0) begin
+    key = rsa_key("rsa4095");
+    for (int i = 0; i < 4; i++) host.setup_queue(LONG_QUEUE + i, funcs[i], 3, 1, 1, 4);
     for (int k = 0; k < long_per_queue; k++) begin
       for (int i = 0; i < 4; i++) begin
         num_t result;
-        msl_tb_job job = long_job(50 + i, key, result);
+        msl_tb_job job = long_job(LONG_QUEUE + i, key, result);
         long_jobs.push_back(job);
         long_results.push_back(result);
-        host.put_desc(50 + i, job);
+        host.put_desc(LONG_QUEUE + i, job);
       end
     end
-    for (int i = 0; i < 4; i++) host.ring(50 + i);
+    for (int i = 0; i < 4; i++) host.ring(LONG_QUEUE + i);
+  end
+
+  // RSA key in a slot of the long queues' functions
+  if (long_per_queue > 0 && long_bits > 0) begin
+    bit [63:0] owners = '0;
+    string key_name = "rsa4095";
+    if (long_bits == 2048) key_name = "rsa2048";
+    key = rsa_key(key_name);
+    for (int i = 0; i < long_queues; i++) begin
+      host.setup_queue(LONG_QUEUE + i, funcs[i%4], 3, 1, 1, 1);
+      owners |= 64'h1 << funcs[i%4];
+    end
+    host.setup_queue(OPS_QUEUE, 0, 3, 1, 1, 8);
+    key_load_at(LONG_SLOT, key.size, key.load_bytes(), 8'h00, $sformatf(
+                "KEY_LOAD RSA-%0d", long_bits), owners);
+    // RSA signs take two entropy words between the signs' runs of six
+    sb.nonce_search = 1;
   end
 
   for (int k = 0; k < signs; k++) begin
@@ -88,8 +169,29 @@ task t_scaling();
     host.put_desc(3 * (k % 16) + 1, job);
   end
   for (int i = 0; i < 16 && i < signs; i++) host.ring(3 * i + 1);
+
+  // RSA signs rung between the signs
+  if (long_per_queue > 0 && long_bits > 0) begin
+    while (signs_done(jobs) < long_after && cycle < max_cycles) cycles(16);
+    ops_batch();
+    for (int k = 0; k < long_per_queue; k++) begin
+      for (int i = 0; i < long_queues; i++) begin
+        bit [255:0] digest;
+        num_t m = pkcs1_message(key.field_bytes(), digest);
+        rsa_sign_job(key, LONG_QUEUE + i, LONG_SLOT, m, 8'h00, $sformatf(
+                     "RSA-%0d sign %0d on queue %0d", long_bits, k, LONG_QUEUE + i), digest, 1);
+      end
+    end
+    foreach (ops_pending[i]) long_jobs.push_back(ops_pending[i].job);
+  end
+
   host.wait_jobs(jobs, int'(max_cycles), "scaling");
-  host.wait_jobs(long_jobs, int'(max_cycles), "long jobs beside the signs");
+  if (long_bits > 0) begin
+    ops_wait();
+    foreach (extra_sig_lines[i]) sb.sig_lines.push_back(extra_sig_lines[i]);
+  end else begin
+    host.wait_jobs(long_jobs, int'(max_cycles), "long jobs beside the signs");
+  end
 
   // Staging IDs name the engine, so a build cannot run on more engines than
   // it claims.
@@ -105,7 +207,7 @@ task t_scaling();
   end
 
   // results of the long jobs
-  foreach (long_jobs[i]) begin
+  foreach (long_results[i]) begin
     int length = msl_tb_model::field_bytes(long_jobs[i].desc.size);
     byte_queue_t out_bytes;
     if (!long_jobs[i].done || long_jobs[i].status != 8'h00) continue;
@@ -114,6 +216,7 @@ task t_scaling();
     if (get_be(out_bytes, 0, length) != long_results[i])
       msl_tb_report::error($sformatf("%s: RSA_PUBLIC result differs", long_jobs[i].describe()));
   end
+  if (long_bits > 0 && long_queues < num_engines) check_signs_flow(jobs, long_jobs);
 
   done_at.sort();
   first = 3;
@@ -125,9 +228,15 @@ task t_scaling();
   end else begin
     rate = 1.0e6 * real'(last - first) / real'(done_at[last] - done_at[first]);
     busy = 0;
+    long_busy = 0;
     foreach (jobs[i]) busy += busy_inside(jobs[i], done_at[first], done_at[last]);
-    foreach (long_jobs[i]) busy += busy_inside(long_jobs[i], done_at[first], done_at[last]);
-    if (long_per_queue > 0)
+    foreach (long_jobs[i]) long_busy += busy_inside(long_jobs[i], done_at[first], done_at[last]);
+    if (long_bits > 0)
+      $display(
+          "MEASURE P-256 signs per million cycles beside %0d RSA-%0d CRT signs on %0d queues at NUM_ENGINES=%0d: %0.2f (%0d completions in %0d cycles, %0d signs)",
+          long_jobs.size(), long_bits, long_queues, num_engines, rate, last - first,
+          done_at[last] - done_at[first], jobs.size());
+    else if (long_per_queue > 0)
       $display(
           "MEASURE P-256 signs per million cycles beside %0d RSA_PUBLIC 4096 jobs at NUM_ENGINES=%0d: %0.2f (%0d completions in %0d cycles, %0d signs)",
           long_jobs.size(), num_engines, rate, last - first, done_at[last] - done_at[first],
@@ -138,8 +247,19 @@ task t_scaling();
           num_engines, rate, last - first, done_at[last] - done_at[first], jobs.size());
     $display(
         "MEASURE engine busy fraction over the same cycles at NUM_ENGINES=%0d: %0.3f (program length before each first result write)",
-        num_engines, real'(busy) / (real'(num_engines) * real'(done_at[last] - done_at[first])));
+        num_engines, real'(busy + long_busy) /
+        (real'(num_engines) * real'(done_at[last] - done_at[first])));
+    if (long_bits > 0)
+      $display(
+          "MEASURE engine cycles of the window held by RSA signs: %0.3f, P-256 signs busy %0.3f of the rest",
+          real'(long_busy) / (real'(num_engines) * real'(done_at[last] - done_at[first])),
+          real'(busy) / (real'(num_engines) * real'(done_at[last] - done_at[first]) -
+          real'(long_busy)));
   end
+  if (sb.nonce_searched > 0)
+    msl_tb_report::info(
+        $sformatf(
+        "%0d signatures matched entropy words away from their fetch order", sb.nonce_searched));
   write_signatures("scaling");
   drain();
 endtask

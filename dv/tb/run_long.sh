@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Long top-level runs: the four-engine build takes every listed test, and the
 # scaling test runs again on a one-engine build to give the ratio, and on the
-# four-engine build beside RSA_PUBLIC jobs at the head of four more queues.
+# four-engine build beside RSA jobs on more queues.
 set -u
 top=$1
 single=$2
@@ -33,23 +33,41 @@ awk -v four="$four" -v one="$one" 'BEGIN {
   else printf "TEST top_scaling_ratio FAIL ratio %.3f below 3.6\n", ratio
 }'
 
-# signs beside long jobs, in a folder of its own so the signature file stays
+# Signs beside long jobs, each run in a folder of its own so its signature
+# file stays. RSA_PUBLIC 4096 jobs are rung ahead of the signs on four queues,
+# and RSA CRT signs after the first round of sign completions on two queues.
 if [ "${TOP_SCALING_MIXED:-1}" = 0 ]; then
   exit 0
 fi
-mixed="$top/mixed"
-mkdir -p "$mixed"
-rm -f "$mixed/top_scaling_signatures.txt"
-timeout "${TOP_TB_TIMEOUT:-900}" "$top/obj/msl_tb_top" +TEST=scaling +SCALING_LONG=2 +SEED="$seed" \
-  +OUT="$mixed" +verilator+rand+reset+2 +verilator+seed+"$seed" >"$top/logs/scaling_mixed.log" 2>&1
-status=$?
-if [ $status -eq 124 ]; then
-  echo "TEST top_scaling_mixed FAIL time-out"
-elif [ $status -ne 0 ]; then
-  echo "TEST top_scaling_mixed FAIL exit status $status"
-elif ! grep -q '^TEST top_scaling ' "$top/logs/scaling_mixed.log"; then
-  echo "TEST top_scaling_mixed FAIL no verdict printed"
-fi
-grep -E '^(TEST|MEASURE)' "$top/logs/scaling_mixed.log" | sed 's/^TEST top_scaling /TEST top_scaling_mixed /'
-grep -E '^ERROR' "$top/logs/scaling_mixed.log" | head -5
-python3 dv/scripts/check_signatures.py --name top_scaling_mixed_python_verify "$mixed/top_scaling_signatures.txt"
+mixed_run() {
+  local name=$1
+  shift
+  local dir="$top/$name"
+  local log="$top/logs/$name.log"
+  local TIMEFORMAT="%R %U %S"
+  mkdir -p "$dir"
+  rm -f "$dir/top_scaling_signatures.txt"
+  { time timeout "${TOP_TB_TIMEOUT:-900}" "$top/obj/msl_tb_top" +TEST=scaling "$@" +SEED="$seed" \
+    +OUT="$dir" +verilator+rand+reset+2 +verilator+seed+"$seed" >"$log" 2>&1; } 2>"$top/logs/$name.time"
+  local status=$?
+  if [ $status -eq 124 ]; then
+    echo "TEST top_$name FAIL time-out" >>"$log"
+  elif [ $status -ne 0 ]; then
+    echo "TEST top_$name FAIL exit status $status" >>"$log"
+  elif ! grep -q '^TEST top_scaling ' "$log"; then
+    echo "TEST top_$name FAIL no verdict printed" >>"$log"
+  fi
+}
+export -f mixed_run
+export top seed
+printf '%s\n' \
+  "scaling_mixed +SCALING_LONG=2" \
+  "scaling_mixed_sign2048 +SCALING_LONG=2 +SCALING_LONG_KIND=sign2048" \
+  "scaling_mixed_sign4096 +SCALING_LONG=1 +SCALING_LONG_KIND=sign4096 +SCALING_PER_QUEUE=4" |
+  xargs -P "${JOBS:-1}" -I{} bash -c 'mixed_run {}'
+for name in scaling_mixed scaling_mixed_sign2048 scaling_mixed_sign4096; do
+  grep -E '^(TEST|MEASURE)' "$top/logs/$name.log" | sed "s/^TEST top_scaling /TEST top_$name /"
+  grep -E '^ERROR' "$top/logs/$name.log" | head -5
+  python3 dv/scripts/check_signatures.py --name "top_${name}_python_verify" \
+    "$top/$name/top_scaling_signatures.txt"
+done

@@ -79,7 +79,8 @@ test-top-scaling: top-bench top-one-bench
 	  scripts/run_test.sh $@ dv/tb/run_long.sh $(TOP_TB_DIR) $(TOP_ONE_DIR) $(TOP_TB_SEED) scaling
 
 # Long runs outside CI: function reset and tamper at every stage of a job,
-# sign throughput on four engines against a one-engine build, CRT signs with
+# sign throughput on four engines against a one-engine build and beside
+# RSA_PUBLIC 4096 jobs and RSA-2048 and RSA-4096 CRT signs, CRT signs with
 # moduli one bit short at 3,072 and 4,096 bits, sign at P-384 and P-521,
 # verify, ECDH and keygen at every curve, every X25519 case, the whole random,
 # cross_page and long_beside tests, and the constant-time sweeps of every
