@@ -333,12 +333,9 @@ the counts of killed, proved, waived, surviving and unbuilt rows.
 | X25519 over 64 random keys and the edge values | zero spread | 115,000 cycles, spread 0 over 103 jobs | `test-engine-x25519-sweep` |
 | P-256 sign at the ports, first operand read to first result write | at most 60,000 cycles, zero spread | 50,033 cycles (50,246 doorbell to completion), spread 0 over 6 jobs (the keys 1 and n - 1, the nonces 1 and n - 1, 2 random keys) | `test-top-one-engine` (ctime) |
 | AXI request sequence of a P-256 sign over keys | identical | identical | `test-top-one-engine` (ctime) |
-| Other secret operations at the ports, first operand read to first result write, 2 random keys and the short edge set | zero spread, identical AXI request sequences | P-384 sign 260,039 (2 jobs), P-256 ECDH 86,032 (4), P-256 keygen 44,024 (4), X25519 115,028 (4), RSA-2048 public 18,785 (6), each with one request sequence, on an earlier tree where these ran in `test-top`; not run on this tree | `test-top-long` (ct_sign_p384, ct_ecdh, ct_keygen, ct_x25519, ct_rsa_public) |
-| The same over 64 random keys and every edge value | zero spread, identical AXI request sequences | RSA-2048 public 18,785 over 68 jobs and P-256 keygen 44,024 over 70 jobs; the other sweeps have not been run | `test-top-long` (ct_rsa_public, ct_keygen) |
 | Control and handshakes of two engines signing different keys | equal every cycle | equal over 3 pairs (the short set); 6 pairs (random keys, d = 1, n - 1, n - 2, all-ones and all-zero entropy) in `test-ct-pair-full` on an earlier tree | `test-ct-pair` |
 | P-256 sign, root-of-trust build, dispatch to done | same as the DPU build | 50,000 cycles, spread 0 over 9 runs | `test-rot` |
 | Four engines over one, P-256 signs from 16 queues on 4 functions | at least 3.6 | 4.000: 80.00 and 20.00 signs per million cycles over completions 3 to 7 (12 signs on four engines, 8 on one), engines busy 1.000 and 0.999 of the window, every signature checked | `test-top-scaling` |
-| P-256 signs beside 8 RSA_PUBLIC 4096 jobs rung ahead of them on four more queues, 4 engines | none | 80.00 signs per million cycles and engines busy over the whole window, every result and signature checked; the long jobs ran first on all four engines, so the window hardly overlaps them | `test-top-long` (scaling_mixed) |
 | Jobs per million cycles with model engines of 6,600 cycles, 4 and 1 engines | none | 603 and 151 (ratio 3.99) | `test-dispatch`, `test-dispatch-one-engine` |
 | `flr_done` after `flr_req`, all 63 VFs reset in one cycle with jobs in staging, run, unload, completion write and descriptor read, memory slow behind every unit, PF jobs completing | within 2,000 cycles | 712 cycles, longest set 711 | `test-top` (flr_all_vfs) |
 | `flr_done` after `flr_req`, FLRs staggered by 1, 10 and 100 cycles, a repeated FLR, FLR beside a falling enable, a PF FLR behind a VF set, FLR and tamper in one cycle | within 2,000 cycles | 550 worst when staggered, 1,014 for the PF FLR behind a VF set (longest set 831) | `test-top` (flr_stagger, flr_meet) |
@@ -376,6 +373,59 @@ The P-256 sign program is padded to a fixed 50,000 cycles, so the count
 cannot depend on when the work ends. The blinded scalar is split into three
 parts against G, 2^108·G and 2^216·G, not two, because the two-part schedule
 measured about 61,000 cycles in the program's timing model.
+
+### Long runs
+
+The rows below come from `test-top-long` tests run one at a time with seed 1
+on an earlier tree of this landing: before the memory master took its
+requests from copies (one cycle more per request), before the add/subtract
+unit's command queue and before the digit products changed form. The
+engine-port figures of those programs did not change. The port figures of
+P-256 sign and RSA-2048 CRT sign on this tree are the CI rows above.
+
+Mixed traffic. With `+SCALING_LONG_KIND=sign2048` or `sign4096` the scaling
+test loads an RSA key by RSA KEY_LOAD and rings RSA CRT signs on two more
+queues, each with a queue cap of 1, once the first round of P-256 signs has
+completed, so the measured window holds them and at most two engines are
+held by RSA. Every RSA and P-256 signature is checked against the reference
+and by Python, and the test fails if no P-256 sign completes while an RSA
+sign runs.
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| P-256 signs beside 4 RSA-2048 CRT signs rung between them on two more queues, 4 engines | none | 60.00 signs per million cycles (24 completions in 400,002 cycles, 32 signs), engines busy 1.000 of the window, of which RSA signs 0.246 and P-256 signs all the rest (1.000); 36 signatures (32 P-256, 4 RSA) checked against the reference and by Python; 217 CPU-seconds | `test-top-long` (scaling_mixed_sign2048) |
+| P-256 signs beside 2 RSA-4096 CRT signs rung between them on two more queues, 4 engines | none | 46.67 signs per million cycles (56 completions in 1,199,952 cycles, 64 signs), engines busy 1.000 of the window, of which RSA signs 0.417 and P-256 signs all the rest (1.000); 66 signatures (64 P-256, 2 RSA) checked against the reference and by Python; 490 CPU-seconds | `test-top-long` (scaling_mixed_sign4096) |
+| P-256 signs beside 8 RSA_PUBLIC 4096 jobs rung ahead of them on four more queues, 4 engines | none | 80.00 signs per million cycles (24 completions in 300,006 cycles), engines busy 1.000, every result and signature checked; the long jobs ran first on all four engines, so the window hardly overlaps them; 143 CPU-seconds | `test-top-long` (scaling_mixed) |
+
+Both sign rates are what the engines left to P-256 give: 80 signs per
+million cycles times the part of the window not held by RSA.
+
+Constant time at the ports, one-engine build. Every run had one cycle count,
+zero spread and identical AXI request sequences over its jobs. The first
+figure is first operand read to first result write, the second doorbell to
+completion.
+
+| operation | keys | cycles | jobs | CPU-seconds | make target |
+|---|---|---|---|---|---|
+| P-384 sign | short edge set | 260,039 and 260,259 | 2 | 75 | `test-top-long` (ct_sign_p384, `+CT_SLOW_KEYS=0`) |
+| P-256 ECDH | short edge set, 2 random keys | 86,032 and 86,234 | 4 | 49 | `test-top-long` (ct_ecdh, `+CT_KEYS=2`) |
+| P-256 keygen | short edge set, 2 random keys | 44,024 and 44,232 | 4 | 26 | `test-top-long` (ct_keygen, `+CT_KEYS=2`) |
+| X25519 | short edge set, 2 random keys | 115,028 and 115,227 | 4 | 68 | `test-top-long` (ct_x25519, `+CT_KEYS=2`) |
+| RSA-2048 public | 4 edge cases, 2 random | 18,785 and 19,030 | 6 | 17 | `test-top-long` (ct_rsa_public, `+CT_KEYS=2`) |
+| P-256 sign | every edge value, 64 random keys | 50,033 and 50,247 | 72 | 480 | `test-top-long` (ctime) |
+| P-256 ECDH | every edge value, 64 random keys | 86,032 and 86,234 | 70 | 826 | `test-top-long` (ct_ecdh) |
+| P-256 keygen | every edge value, 64 random keys | 44,024 and 44,237 | 70 | 396 | `test-top-long` (ct_keygen) |
+| X25519 | every edge value, 64 random keys | 115,028 and 115,230 | 67 | 1,049 | `test-top-long` (ct_x25519) |
+| RSA-2048 public | every edge case, 64 random | 18,785 and 19,026 | 68 | 177 | `test-top-long` (ct_rsa_public) |
+| RSA-3072 public | every edge case, 64 random | 38,917 and 39,186 | 68 | 380 | `test-top-long` (ct_rsa_public_3072) |
+| RSA-4096 public | every edge case, 64 random | 67,749 and 68,039 | 68 | 612 | `test-top-long` (ct_rsa_public_4096) |
+| RSA-2048 CRT sign | every edge case, 64 random | 196,553 and 196,824 | 67 | 1,696 | `test-top-long` (ct_rsa_sign) |
+| P-384 sign | every edge value, 8 random keys | 260,039 and 260,259 | 14 | 461 | `test-top-long` (ct_sign_p384, `+CT_SLOW_KEYS=8`) |
+| P-384 ECDH | every edge value, 8 random keys | 190,038 and 190,243 | 14 | 330 | `test-top-long` (ct_ecdh_p384, `+CT_SLOW_KEYS=8`) |
+| P-384 keygen | every edge value, 64 random keys | 190,026 and 190,246 | 70 | 1,697 | `test-top-long` (ct_keygen_p384) |
+| P-521 sign | every edge value | 600,048 and 600,274 | 6 | 478 | `test-top-long` (ct_sign_p521, `+CT_SLOW_KEYS=0`) |
+| P-521 ECDH | every edge value | 530,047 and 530,255 | 6 | 426 | `test-top-long` (ct_ecdh_p521, `+CT_SLOW_KEYS=0`) |
+| P-521 keygen | every edge value | 530,029 and 530,255 | 6 | 422 | `test-top-long` (ct_keygen_p521, `+CT_SLOW_KEYS=0`) |
 
 ### Synthesis and placement
 
@@ -720,20 +770,27 @@ Each line is a failing test, a missed target or a feature not built yet.
   `formal` 89, elaboration 90 and lint 43. About 60 % of the top level's
   simulation time is engine code, which costs the same on an idle engine as
   on a busy one, so only fewer simulated cycles cut it further.
-- `test-top-long` has not been run as a whole on this tree. Of its tests,
-  `curves`, `sign_curves`, `rsa_short`, `fault_rsa`, `fault_x25519` and
-  `x25519_all` passed in one run (5,582 CPU-seconds), and `random`,
-  `cross_page` and `long_beside` at full counts passed on their own with the
-  figures of the earlier tree. The constant-time sweeps, `scaling`,
-  `scaling_mixed` and the mixed traffic with RSA-2048 and RSA-4096 signs
-  rung between the P-256 signs were not run. Nor were
-  `test-engine-ec-sweep`, `test-engine-ec-p384` and `test-engine-ec-p521`.
+- `test-top-long` has not been run as a whole on this tree. Its scaling
+  part and the constant-time sweeps listed under Long runs ran on an earlier
+  tree of this landing, one test at a time. P-384 sign and ECDH ran with 8
+  random keys instead of 64, and P-521 sign, ECDH and keygen with the edge
+  values alone. The full P-384 sign and ECDH sweeps, the P-521 sweeps, an
+  RSA-4096 sign sweep, and the other tests of the list were not run on this
+  tree. Nor were `test-engine-ec-sweep`, `test-engine-ec-p384` and
+  `test-engine-ec-p521`.
+- Mixed traffic with RSA signs is measured with at most two of the four
+  engines held by RSA, because the long queues have a queue cap of 1. A run
+  in which RSA signs can take every engine has not been made, nor one at
+  3,072 bits. The first RSA sign of each run waited about 150,000 cycles
+  beyond its program from fetch to completion, which we take to be the
+  dispatch order, but the staging cycle of the RSA jobs was not printed.
+- The doorbell-to-completion figure of a constant-time run is one number
+  within the run, but it moved by a few cycles between runs of different
+  lengths (P-256 sign 50,246 and 50,247, X25519 115,227 and 115,230). The
+  operand-read-to-result figure did not move. The cause has not been
+  looked for.
 - The testbench's READY figure counts from the previous reset release, so it
   overstates the time by about 9 cycles.
-- `make elab` checks each module netlist on its own, so combinational loops
-  across module boundaries are found by Verilator in `make lint`, not by
-  Yosys. Without an `opt_clean` before the check, an undriven wire used
-  only by dead logic is reported too, which is stricter than before.
 - `flr_all_vfs` (`test-top`) resets all 63 VFs in one cycle, but only nine
   of them have a job past the SQ at that moment: signs staged or running
   (VFs 1 and 2), RSA_PUBLIC results unloading with slow write responses (5
