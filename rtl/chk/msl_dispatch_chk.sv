@@ -11,12 +11,15 @@ module msl_dispatch_chk
     input logic                 fn_valid,
     input logic [NUM_FUNCS-1:0] fn_funcs,
     input logic                 fn_all,
+    input logic [NUM_FUNCS-1:0] fn_flr,
     input logic                 fn_ack,
+    input logic                 tamper,
 
     input logic    job_valid,
     input logic    job_ready,
     input job_t    job_tag,
     input func_t   job_func,
+    input desc_t   job_desc,
     input logic    end_valid,
     input logic    end_ready,
     input job_t    end_tag,
@@ -252,6 +255,213 @@ module msl_dispatch_chk
     assert property (@(posedge clk) disable iff (!rst_n) ctx_abort[i] |-> ctx_running[i]);
   end
 
+  // COVER POINTS
+  // Opcode and size of each live job, for the cover of its end
+  logic [7:0] live_opcode[NUM_JOBS];
+  logic [7:0] live_size  [NUM_JOBS];
+
+  always_ff @(posedge clk) begin
+    if (job_valid && job_ready) begin
+      live_opcode[job_tag] <= job_desc.opcode;
+      live_size[job_tag]   <= job_desc.size;
+    end
+  end
+
+  logic [7:0] end_opcode;
+  logic [7:0] end_size;
+  logic [7:0] end_pair;
+
+  assign end_opcode = live_opcode[end_tag];
+  assign end_size   = live_size[end_tag];
+  assign end_pair   = {end_opcode[3:0], end_size[3:0]};
+
+  // Decode ends an undefined pair with INVALID_SIZE, so every opcode meets every size. A
+  // DESC_ERROR completion is written by the queue manager and never reaches this port.
+  covergroup job_end_cg @(posedge clk iff (rst_n && end_valid && end_ready));
+    opcode: coverpoint end_opcode {
+      bins sign = {OP_ECDSA_SIGN};
+      bins verify = {OP_ECDSA_VERIFY};
+      bins keygen = {OP_EC_KEYGEN};
+      bins ecdh = {OP_ECDH};
+      bins x25519 = {OP_X25519};
+      bins rsa_sign = {OP_RSA_CRT_SIGN};
+      bins rsa_public = {OP_RSA_PUBLIC};
+      bins key_load = {OP_KEY_LOAD};
+    }
+    size: coverpoint end_size {
+      bins p256 = {SZ_P256};
+      bins p384 = {SZ_P384};
+      bins p521 = {SZ_P521};
+      bins x25519 = {SZ_X25519};
+      bins rsa2048 = {SZ_RSA2048};
+      bins rsa3072 = {SZ_RSA3072};
+      bins rsa4096 = {SZ_RSA4096};
+    }
+    status: coverpoint end_status {
+      bins success = {STS_SUCCESS};
+      bins invalid_opcode = {STS_INVALID_OPCODE};
+      bins invalid_size = {STS_INVALID_SIZE};
+      bins invalid_length = {STS_INVALID_LENGTH};
+      bins reserved_field = {STS_RESERVED_FIELD};
+      bins key_access = {STS_KEY_ACCESS};
+      bins permission = {STS_PERMISSION};
+      bins invalid_input = {STS_INVALID_INPUT};
+      bins dma_error = {STS_DMA_ERROR};
+      bins fault = {STS_FAULT};
+      bins zero_result = {STS_ZERO_RESULT};
+      bins signature_invalid = {STS_SIGNATURE_INVALID};
+      bins key_revoked = {STS_KEY_REVOKED};
+      bins tamper = {STS_TAMPER};
+      bins not_supported = {STS_NOT_SUPPORTED};
+    }
+    opcode_size: cross opcode, size;
+    // Every pair that has a program ends with SUCCESS
+    success_pair: coverpoint end_pair iff (end_status == STS_SUCCESS) {
+      bins sign_p256 = {8'h10};
+      bins sign_p384 = {8'h11};
+      bins sign_p521 = {8'h12};
+      bins verify_p256 = {8'h20};
+      bins verify_p384 = {8'h21};
+      bins verify_p521 = {8'h22};
+      bins keygen_p256 = {8'h30};
+      bins keygen_p384 = {8'h31};
+      bins keygen_p521 = {8'h32};
+      bins ecdh_p256 = {8'h40};
+      bins ecdh_p384 = {8'h41};
+      bins ecdh_p521 = {8'h42};
+      bins x25519 = {8'h53};
+      bins rsa_sign_2048 = {8'h64};
+      bins rsa_sign_3072 = {8'h65};
+      bins rsa_sign_4096 = {8'h66};
+      bins rsa_public_2048 = {8'h74};
+      bins rsa_public_3072 = {8'h75};
+      bins rsa_public_4096 = {8'h76};
+      bins key_load_p256 = {8'h80};
+      bins key_load_p384 = {8'h81};
+      bins key_load_p521 = {8'h82};
+      bins key_load_x25519 = {8'h83};
+      bins key_load_rsa2048 = {8'h84};
+      bins key_load_rsa3072 = {8'h85};
+      bins key_load_rsa4096 = {8'h86};
+    }
+  endgroup
+
+  job_end_cg job_end_cov = new();
+
+  // Functions with a job in each stage
+  logic [NUM_FUNCS-1:0] at_decode;
+  logic [NUM_FUNCS-1:0] at_queue;
+  logic [NUM_FUNCS-1:0] at_staging;
+  logic [NUM_FUNCS-1:0] at_context;  // staged, or done and unloading
+  logic [NUM_FUNCS-1:0] at_running;
+  logic [NUM_FUNCS-1:0] at_end;
+
+  always_comb begin
+    at_decode  = '0;
+    at_queue   = '0;
+    at_staging = '0;
+    at_context = '0;
+    at_running = '0;
+    at_end     = '0;
+    if (decode_busy && live[decode_tag]) at_decode[live_func[decode_tag]] = 1'b1;
+    for (int i = 0; i < NUM_JOBS; i++) begin
+      if (queue_used[i]) at_queue[queue_job[i].func] = 1'b1;
+    end
+    if (stage_busy && live[stage_tag]) at_staging[live_func[stage_tag]] = 1'b1;
+    for (int i = 0; i < NUM_CONTEXTS; i++) begin
+      if (!ctx_free[i] && ctx_assignable[i]) begin
+        if (ctx_running[i]) at_running[ctx_job[i].func] = 1'b1;
+        else at_context[ctx_job[i].func] = 1'b1;
+      end
+    end
+    if (out_valid && live[end_tag]) at_end[live_func[end_tag]] = 1'b1;
+  end
+
+  // Functions hit by each kind of reset in this cycle
+  logic                 tamper_q;
+  logic [NUM_FUNCS-1:0] by_flr;
+  logic [NUM_FUNCS-1:0] by_disable;
+  logic [NUM_FUNCS-1:0] by_pf_flr;
+  logic [NUM_FUNCS-1:0] by_tamper;
+  logic [NUM_FUNCS-1:0] by_block_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) tamper_q <= 1'b0;
+    else tamper_q <= tamper;
+  end
+
+  assign by_flr         = (fn_valid && !fn_valid_q && !fn_all) ? (fn_funcs & fn_flr) : '0;
+  assign by_disable     = (fn_valid && !fn_valid_q && !fn_all) ? (fn_funcs & ~fn_flr) : '0;
+  assign by_pf_flr      = (fn_valid && !fn_valid_q && fn_all) ? '1 : '0;
+  assign by_tamper      = (rst_n && tamper && !tamper_q) ? '1 : '0;
+  assign by_block_reset = !rst_n ? '1 : '0;
+
+  // The block reset is sampled in its first cycle, while the stages still hold their jobs
+  flr_meets_decode :
+  cover property (@(posedge clk) |(by_flr & at_decode));
+  flr_meets_queue :
+  cover property (@(posedge clk) |(by_flr & at_queue));
+  flr_meets_staging :
+  cover property (@(posedge clk) |(by_flr & at_staging));
+  flr_meets_staged :
+  cover property (@(posedge clk) |(by_flr & at_context));
+  flr_meets_running :
+  cover property (@(posedge clk) |(by_flr & at_running));
+  flr_meets_end :
+  cover property (@(posedge clk) |(by_flr & at_end));
+
+  disable_meets_decode :
+  cover property (@(posedge clk) |(by_disable & at_decode));
+  disable_meets_queue :
+  cover property (@(posedge clk) |(by_disable & at_queue));
+  disable_meets_staging :
+  cover property (@(posedge clk) |(by_disable & at_staging));
+  disable_meets_staged :
+  cover property (@(posedge clk) |(by_disable & at_context));
+  disable_meets_running :
+  cover property (@(posedge clk) |(by_disable & at_running));
+  disable_meets_end :
+  cover property (@(posedge clk) |(by_disable & at_end));
+
+  pf_flr_meets_decode :
+  cover property (@(posedge clk) |(by_pf_flr & at_decode));
+  pf_flr_meets_queue :
+  cover property (@(posedge clk) |(by_pf_flr & at_queue));
+  pf_flr_meets_staging :
+  cover property (@(posedge clk) |(by_pf_flr & at_staging));
+  pf_flr_meets_staged :
+  cover property (@(posedge clk) |(by_pf_flr & at_context));
+  pf_flr_meets_running :
+  cover property (@(posedge clk) |(by_pf_flr & at_running));
+  pf_flr_meets_end :
+  cover property (@(posedge clk) |(by_pf_flr & at_end));
+
+  tamper_meets_decode :
+  cover property (@(posedge clk) |(by_tamper & at_decode));
+  tamper_meets_queue :
+  cover property (@(posedge clk) |(by_tamper & at_queue));
+  tamper_meets_staging :
+  cover property (@(posedge clk) |(by_tamper & at_staging));
+  tamper_meets_staged :
+  cover property (@(posedge clk) |(by_tamper & at_context));
+  tamper_meets_running :
+  cover property (@(posedge clk) |(by_tamper & at_running));
+  tamper_meets_end :
+  cover property (@(posedge clk) |(by_tamper & at_end));
+
+  block_reset_meets_decode :
+  cover property (@(posedge clk) |(by_block_reset & at_decode));
+  block_reset_meets_queue :
+  cover property (@(posedge clk) |(by_block_reset & at_queue));
+  block_reset_meets_staging :
+  cover property (@(posedge clk) |(by_block_reset & at_staging));
+  block_reset_meets_staged :
+  cover property (@(posedge clk) |(by_block_reset & at_context));
+  block_reset_meets_running :
+  cover property (@(posedge clk) |(by_block_reset & at_running));
+  block_reset_meets_end :
+  cover property (@(posedge clk) |(by_block_reset & at_end));
+
 endmodule
 
 bind msl_dispatch msl_dispatch_chk #(
@@ -263,11 +473,14 @@ bind msl_dispatch msl_dispatch_chk #(
     .fn_valid       (fnrst.valid),
     .fn_funcs       (fnrst.funcs),
     .fn_all         (fnrst.all),
+    .fn_flr         (fnrst.flr),
+    .tamper         (tamper),
     .fn_ack         (fnrst.ack),
     .job_valid      (job.job_valid),
     .job_ready      (job.job_ready),
     .job_tag        (job.job_tag),
     .job_func       (job.job_func),
+    .job_desc       (job.job_desc),
     .end_valid      (job.end_valid),
     .end_ready      (job.end_ready),
     .end_tag        (job.end_tag),

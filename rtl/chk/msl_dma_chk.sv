@@ -19,6 +19,8 @@ module msl_dma_chk
     input logic                     m_axi_wlast,
     input logic                     m_axi_bvalid,
     input logic                     m_axi_bready,
+    input logic [  AXI_ID_BITS-1:0] m_axi_bid,
+    input logic [              1:0] m_axi_bresp,
     input logic                     m_axi_arvalid,
     input logic                     m_axi_arready,
     input logic [  AXI_ID_BITS-1:0] m_axi_arid,
@@ -30,23 +32,27 @@ module msl_dma_chk
     input logic                     m_axi_rvalid,
     input logic                     m_axi_rready,
     input logic                     m_axi_rlast,
+    input logic [  AXI_ID_BITS-1:0] m_axi_rid,
+    input logic [              1:0] m_axi_rresp,
     input logic                     fnrst_valid,
     input logic [    NUM_FUNCS-1:0] fnrst_funcs,
     input logic                     fnrst_ack,
 
     // CLIENT PORTS, 0 for the queue manager and 1 for the dispatcher
     input logic [            1:0] rd_take,
-    input logic [AXI_ID_BITS-1:0] rd_take_id  [2],
-    input logic [  FUNC_BITS-1:0] rd_take_func[2],
+    input logic [AXI_ID_BITS-1:0] rd_take_id   [2],
+    input logic [  FUNC_BITS-1:0] rd_take_func [2],
     input logic [            1:0] rd_word,
     input logic [            1:0] rd_word_last,
-    input logic [AXI_ID_BITS-1:0] rd_word_id  [2],
+    input logic [AXI_ID_BITS-1:0] rd_word_id   [2],
+    input logic [            1:0] rd_word_err,
     input logic [            1:0] rd_void,
-    input logic [AXI_ID_BITS-1:0] rd_void_id  [2],
+    input logic [AXI_ID_BITS-1:0] rd_void_id   [2],
     input logic [            1:0] wr_take,
-    input logic [AXI_ID_BITS-1:0] wr_take_id  [2],
+    input logic [AXI_ID_BITS-1:0] wr_take_id   [2],
     input logic [            1:0] wr_answer,
-    input logic [AXI_ID_BITS-1:0] wr_answer_id[2]
+    input logic [AXI_ID_BITS-1:0] wr_answer_id [2],
+    input logic [            1:0] wr_answer_err
 );
 
   localparam int unsigned BEAT_BITS = $clog2(AXI_STRB_BITS);
@@ -223,6 +229,59 @@ module msl_dma_chk
   write_answered_once :
   assert property (@(posedge clk) disable iff (!rst_n) wr_stray == '0);
 
+
+  // COVER POINTS
+  // Each error response on each channel, the queue manager's by its AXI ID
+  logic r_beat;
+  logic b_beat;
+
+  assign r_beat = m_axi_rvalid && m_axi_rready;
+  assign b_beat = m_axi_bvalid && m_axi_bready;
+
+  descriptor_read_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      r_beat && m_axi_rid == AXI_ID_QM && m_axi_rresp == AXI_RESP_SLVERR);
+
+  descriptor_read_decerr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      r_beat && m_axi_rid == AXI_ID_QM && m_axi_rresp == AXI_RESP_DECERR);
+
+  operand_read_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      r_beat && m_axi_rid != AXI_ID_QM && m_axi_rresp == AXI_RESP_SLVERR);
+
+  operand_read_decerr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      r_beat && m_axi_rid != AXI_ID_QM && m_axi_rresp == AXI_RESP_DECERR);
+
+  completion_write_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      b_beat && m_axi_bid == AXI_ID_QM && m_axi_bresp == AXI_RESP_SLVERR);
+
+  completion_write_decerr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      b_beat && m_axi_bid == AXI_ID_QM && m_axi_bresp == AXI_RESP_DECERR);
+
+  result_write_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      b_beat && m_axi_bid != AXI_ID_QM && m_axi_bresp == AXI_RESP_SLVERR);
+
+  result_write_decerr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      b_beat && m_axi_bid != AXI_ID_QM && m_axi_bresp == AXI_RESP_DECERR);
+
+  descriptor_word_error :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_word[0] && rd_word_err[0]);
+
+  operand_word_error :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_word[1] && rd_word_err[1]);
+
+  completion_write_error :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_answer[0] && wr_answer_err[0]);
+
+  result_write_error :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_answer[1] && wr_answer_err[1]);
+
 endmodule
 
 bind msl_dma msl_dma_chk u_msl_dma_chk (
@@ -237,11 +296,13 @@ bind msl_dma msl_dma_chk u_msl_dma_chk (
     }),
     .rd_word_last({stage_rd.data_last, desc_rd.data_last}),
     .rd_word_id('{desc_rd.data_id, stage_rd.data_id}),
+    .rd_word_err({stage_rd.data_err, desc_rd.data_err}),
     .rd_void({stage_rd.void_valid, desc_rd.void_valid}),
     .rd_void_id('{desc_rd.void_id, stage_rd.void_id}),
     .wr_take({unload_wr.req_valid && unload_wr.req_ready, cpl_wr.req_valid && cpl_wr.req_ready}),
     .wr_take_id('{cpl_wr.req_id, unload_wr.req_id}),
     .wr_answer({unload_wr.rsp_valid && unload_wr.rsp_ready, cpl_wr.rsp_valid && cpl_wr.rsp_ready}),
     .wr_answer_id('{cpl_wr.rsp_id, unload_wr.rsp_id}),
+    .wr_answer_err({unload_wr.rsp_err, cpl_wr.rsp_err}),
     .*
 );

@@ -41,7 +41,15 @@ module msl_qm_chk
     input logic fetch_error,
     input logic fetch_tamper,
     input logic fetch_in_reset,
-    input logic fetch_out_full
+    input logic fetch_out_full,
+
+    // QUEUE STATE
+    input logic [NUM_QUEUES-1:0] phase,
+    input logic [NUM_QUEUES-1:0] queue_error,
+    input logic [NUM_QUEUES-1:0] has_work,
+    input logic [NUM_QUEUES-1:0] queue_ok,
+    input logic [ NUM_FUNCS-1:0] func_ok,
+    input logic [NUM_QUEUES-1:0] eligible
 );
 
   interrupt_held :
@@ -229,6 +237,66 @@ module msl_qm_chk
       fetch_last_beat && !fetch_discard && !fetch_error && !fetch_tamper && !fetch_in_reset |=>
       fetch_out_full);
 
+  // COVER POINTS
+  // The arbiter registers eligible from the other terms, so those are taken a cycle late
+  logic [NUM_QUEUES-1:0] phase_q;
+  logic [NUM_QUEUES-1:0] ring_reset_q;
+  logic [NUM_QUEUES-1:0] has_work_q;
+  logic [NUM_QUEUES-1:0] queue_ok_q;
+  logic [NUM_QUEUES-1:0] func_ok_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase_q      <= '1;
+      ring_reset_q <= '0;
+      has_work_q   <= '0;
+      queue_ok_q   <= '0;
+      func_ok_q    <= '0;
+    end else begin
+      phase_q      <= phase;
+      ring_reset_q <= ring_reset;
+      has_work_q   <= has_work;
+      queue_ok_q   <= queue_ok;
+      for (int q = 0; q < NUM_QUEUES; q++) func_ok_q[q] <= func_ok[bind_func[q]];
+    end
+  end
+
+  cq_phase_wraps_to_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) |(phase_q & ~phase));
+
+  cq_phase_wraps_to_one :
+  cover property (@(posedge clk) disable iff (!rst_n) |(~phase_q & phase & ~ring_reset_q));
+
+  completion_with_phase_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_second_beat && !wr_data[56]);
+
+  queue_held_by_own_cap :
+  cover property (@(posedge clk) disable iff (!rst_n) |(has_work & ~queue_ok & ~queue_error));
+
+  queue_held_by_function_cap :
+  cover property (@(posedge clk) disable iff (!rst_n) |(has_work_q & queue_ok_q & ~func_ok_q));
+
+  queue_held_by_completion_space :
+  cover property (@(posedge clk) disable iff (!rst_n) |(has_work_q & queue_ok_q & func_ok_q & ~eligible));
+
+  queue_stopped_by_error :
+  cover property (@(posedge clk) disable iff (!rst_n) |(has_work & queue_error));
+
+  queue_stopped_by_completion_error :
+  cover property (@(posedge clk) disable iff (!rst_n) |cpl_error);
+
+  queue_dropped_by_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) |dropped);
+
+  queue_ring_restarted :
+  cover property (@(posedge clk) disable iff (!rst_n) |ring_reset);
+
+  queue_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) |(idle & ~has_work));
+
+  descriptor_read_error :
+  cover property (@(posedge clk) disable iff (!rst_n) fetch_last_beat && fetch_error);
+
 endmodule
 
 bind msl_qm msl_qm_chk u_msl_qm_chk (
@@ -267,5 +335,11 @@ bind msl_qm msl_qm_chk u_msl_qm_chk (
     .fetch_error    (u_fetch.fetch_end_error),
     .fetch_tamper   (u_fetch.entry_tamper[u_fetch.entry]),
     .fetch_in_reset (u_fetch.reset_funcs[u_fetch.func]),
-    .fetch_out_full (u_fetch.out_full)
+    .fetch_out_full (u_fetch.out_full),
+    .phase          (u_queues.phase),
+    .queue_error    (u_queues.error),
+    .has_work       (u_arb.has_work),
+    .queue_ok       (u_arb.queue_ok),
+    .func_ok        (u_arb.func_ok),
+    .eligible       (u_arb.eligible)
 );
