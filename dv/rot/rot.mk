@@ -6,7 +6,7 @@ ROT_TB_DIR := $(BUILD)/rot
 # Functions split at 3,000 statements cut the build by about 30 CPU-s with the run unchanged.
 ROT_VFLAGS := --binary --timing --assert -O2 --output-split-cfuncs 3000 -LDFLAGS -lcrypto -j $(JOBS) \
               -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-              --x-assign unique --x-initial unique -Wno-fatal -Irtl/pkg -Idv/common -Idv/tb
+              --x-assign unique --x-initial unique -Wno-fatal -Irtl/pkg -Idv/common -Idv/tb $(COVERAGE_VFLAGS)
 ROT_TB_SOURCES := dv/common/msl_ossl_pkg.sv dv/common/msl_ossl_dpi.c dv/common/msl_ossl_point.c \
                   dv/rot/msl_rot_tb_pkg.sv \
                   dv/rot/msl_rot_tb_top.sv
@@ -29,7 +29,7 @@ test-rot:
 	    -f $(ROT_F) -f $(ROT_CHK_F) $(ROT_TB_SOURCES) >$(ROT_TB_DIR)/build.log 2>&1 || \
 	    { tail -20 $(ROT_TB_DIR)/build.log; echo "TEST rot_build FAIL Verilator build"; exit 0; }; \
 	  $(ROT_TB_DIR)/obj/msl_rot_tb_top +verilator+rand+reset+2 +verilator+seed+1 \
-	    +signatures=$(ROT_TB_DIR)/rot_signatures.txt | tee $(ROT_TB_DIR)/sim.log; \
+	    +signatures=$(ROT_TB_DIR)/rot_signatures.txt $(call coverage_file,$@) | tee $(ROT_TB_DIR)/sim.log; \
 	  failures=$$(grep -c "Assertion failed" $(ROT_TB_DIR)/sim.log); \
 	  if [ "$$failures" -eq 0 ]; then echo "TEST rot_assertions PASS"; \
 	  else echo "TEST rot_assertions FAIL $$failures assertion failures"; fi; \

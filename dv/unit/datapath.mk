@@ -7,7 +7,7 @@ DATAPATH_SEED ?= 1
 # warning is left to the lint targets.
 DATAPATH_VFLAGS := --binary --timing --assert -O2 -Wno-fatal -Wno-LATCH -j $(JOBS) --output-groups 0 \
                    --unroll-count 1 --x-assign unique --x-initial unique \
-                   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Irtl/pkg
+                   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Irtl/pkg $(COVERAGE_VFLAGS)
 DATAPATH_RTL := -f rtl/common.f -f rtl/lib/lib_chk.f -f rtl/engine/datapath.f \
                 -f rtl/engine/datapath_chk.f
 
@@ -23,8 +23,9 @@ test-addsub:
 	    --out $(DATAPATH_BUILD)/addsub_w64.txt && \
 	  $(VERILATOR) $(DATAPATH_VFLAGS) --top-module tb_addsub --Mdir $(DATAPATH_BUILD)/addsub_w64 \
 	    -o tb_addsub $(DATAPATH_RTL) dv/unit/datapath/tb_addsub.sv && \
-	  $(DATAPATH_BUILD)/addsub_w64/tb_addsub +cases=$(DATAPATH_BUILD)/addsub_w64.txt && \
-	  $(DATAPATH_BUILD)/addsub_w64/tb_addsub +cases=$(DATAPATH_BUILD)/addsub_w64.txt +noise=40'
+	  $(DATAPATH_BUILD)/addsub_w64/tb_addsub +cases=$(DATAPATH_BUILD)/addsub_w64.txt $(call coverage_file,$@) && \
+	  $(DATAPATH_BUILD)/addsub_w64/tb_addsub +cases=$(DATAPATH_BUILD)/addsub_w64.txt +noise=40 \
+	    $(call coverage_file,$@-noise)'
 
 test-addsub-w16:
 	@mkdir -p $(DATAPATH_BUILD)
@@ -33,15 +34,16 @@ test-addsub-w16:
 	    --out $(DATAPATH_BUILD)/addsub_w16.txt && \
 	  $(VERILATOR) $(DATAPATH_VFLAGS) -DTB_WORD_BITS=16 --top-module tb_addsub \
 	    --Mdir $(DATAPATH_BUILD)/addsub_w16 -o tb_addsub $(DATAPATH_RTL) dv/unit/datapath/tb_addsub.sv && \
-	  $(DATAPATH_BUILD)/addsub_w16/tb_addsub +cases=$(DATAPATH_BUILD)/addsub_w16.txt && \
-	  $(DATAPATH_BUILD)/addsub_w16/tb_addsub +cases=$(DATAPATH_BUILD)/addsub_w16.txt +noise=40'
+	  $(DATAPATH_BUILD)/addsub_w16/tb_addsub +cases=$(DATAPATH_BUILD)/addsub_w16.txt $(call coverage_file,$@) && \
+	  $(DATAPATH_BUILD)/addsub_w16/tb_addsub +cases=$(DATAPATH_BUILD)/addsub_w16.txt +noise=40 \
+	    $(call coverage_file,$@-noise)'
 
 test-opram:
 	@mkdir -p $(DATAPATH_BUILD)
 	@BUILD=$(BUILD) scripts/run_test.sh $@ bash -c '\
 	  $(VERILATOR) $(DATAPATH_VFLAGS) --top-module tb_opram --Mdir $(DATAPATH_BUILD)/opram \
 	    -o tb_opram $(DATAPATH_RTL) dv/unit/datapath/tb_opram.sv && \
-	  $(DATAPATH_BUILD)/opram/tb_opram +seed=$(DATAPATH_SEED)'
+	  $(DATAPATH_BUILD)/opram/tb_opram +seed=$(DATAPATH_SEED) $(call coverage_file,$@)'
 
 test-scalar:
 	@mkdir -p $(DATAPATH_BUILD)
@@ -50,7 +52,7 @@ test-scalar:
 	    --out $(DATAPATH_BUILD)/scalar.txt && \
 	  $(VERILATOR) $(DATAPATH_VFLAGS) --top-module tb_scalar --Mdir $(DATAPATH_BUILD)/scalar \
 	    -o tb_scalar $(DATAPATH_RTL) dv/unit/datapath/tb_scalar.sv && \
-	  $(DATAPATH_BUILD)/scalar/tb_scalar +cases=$(DATAPATH_BUILD)/scalar.txt'
+	  $(DATAPATH_BUILD)/scalar/tb_scalar +cases=$(DATAPATH_BUILD)/scalar.txt $(call coverage_file,$@)'
 
 test-scalar-w16:
 	@mkdir -p $(DATAPATH_BUILD)
@@ -59,4 +61,4 @@ test-scalar-w16:
 	    --out $(DATAPATH_BUILD)/scalar_w16.txt && \
 	  $(VERILATOR) $(DATAPATH_VFLAGS) -DTB_WORD_BITS=16 --top-module tb_scalar \
 	    --Mdir $(DATAPATH_BUILD)/scalar_w16 -o tb_scalar $(DATAPATH_RTL) dv/unit/datapath/tb_scalar.sv && \
-	  $(DATAPATH_BUILD)/scalar_w16/tb_scalar +cases=$(DATAPATH_BUILD)/scalar_w16.txt'
+	  $(DATAPATH_BUILD)/scalar_w16/tb_scalar +cases=$(DATAPATH_BUILD)/scalar_w16.txt $(call coverage_file,$@)'

@@ -8,7 +8,8 @@ DISPATCH_BUILD := $(BUILD)/dispatch
 # rest from ccache. Every file loads the 85 MB precompiled header, so the files
 # are kept large.
 DISPATCH_VFLAGS := --cc --exe --main --timing --assert -O2 -Wno-fatal -j $(JOBS) --output-groups 0 \
-                   --x-assign unique --x-initial unique --output-split 20000 --unroll-stmts 2000 -fno-dfg
+                   --x-assign unique --x-initial unique --output-split 20000 --unroll-stmts 2000 -fno-dfg \
+                   $(COVERAGE_VFLAGS)
 # The files that hold only the initial-block coroutines are compiled at OPT_SLOW. Side by
 # side this took 16 % off the build and added 24 % to the run.
 DISPATCH_CFLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
@@ -38,7 +39,7 @@ dispatch-bench:
 	  $(MAKE) --no-print-directory $(DISPATCH_TB) > $(DISPATCH_BUILD)/build.log 2>&1 || rm -f $(DISPATCH_TB)
 
 test-dispatch: dispatch-bench
-	@scripts/run_test.sh $@ $(DISPATCH_TB) +group=dispatch +seed=$(SEED)
+	@scripts/run_test.sh $@ $(DISPATCH_TB) +group=dispatch +seed=$(SEED) $(call coverage_file,$@)
 
 # The same bench on a one-engine dispatcher
 DISPATCH_ONE_TB := $(DISPATCH_BUILD)/obj_one/Vtb_dispatch
@@ -56,10 +57,10 @@ dispatch-one-bench:
 	  $(MAKE) --no-print-directory $(DISPATCH_ONE_TB) > $(DISPATCH_BUILD)/build_one.log 2>&1 || rm -f $(DISPATCH_ONE_TB)
 
 test-dispatch-one-engine: dispatch-one-bench
-	@scripts/run_test.sh $@ $(DISPATCH_ONE_TB) +group=dispatch +seed=$(SEED)
+	@scripts/run_test.sh $@ $(DISPATCH_ONE_TB) +group=dispatch +seed=$(SEED) $(call coverage_file,$@)
 
 test-keystore: dispatch-bench
-	@scripts/run_test.sh $@ $(DISPATCH_TB) +group=keystore +seed=$(SEED)
+	@scripts/run_test.sh $@ $(DISPATCH_TB) +group=keystore +seed=$(SEED) $(call coverage_file,$@)
 
 # The smoke test runs on the top-level testbench build, so msl_pke is built once
 test-pke-smoke: top-bench

@@ -10,14 +10,16 @@ TESTS += test-dma test-entropy
 
 test-dma:
 	@mkdir -p $(DMA_BUILD)/tb
-	@JOBS=$(JOBS) scripts/run_test.sh test-dma dv/unit/dma/run_dma.sh $(DMA_BUILD)/tb $(DMA_CASES)
+	@JOBS=$(JOBS) DMA_COVERAGE="$(COVERAGE_VFLAGS)" DMA_COVERAGE_DIR=$(abspath $(COVERAGE_DIR)) \
+	  scripts/run_test.sh test-dma dv/unit/dma/run_dma.sh $(DMA_BUILD)/tb $(DMA_CASES)
 
 test-entropy:
 	@mkdir -p $(DMA_BUILD)/entropy
 	@scripts/run_test.sh test-entropy bash -c "verilator --binary --timing --assert -O2 --output-groups 0 \
 	  -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1' \
 	  -Mdir $(DMA_BUILD)/entropy -o Vtb_entropy \
-	  --top-module tb_entropy -Irtl/pkg $(ENTROPY_SOURCES) && $(DMA_BUILD)/entropy/Vtb_entropy"
+	  --top-module tb_entropy -Irtl/pkg $(COVERAGE_VFLAGS) $(ENTROPY_SOURCES) && \
+	  $(DMA_BUILD)/entropy/Vtb_entropy $(call coverage_file,$@)"
 
 # Synthesis and setup timing of msl_dma alone (not part of test)
 DMA_SYN_BUILD := $(DMA_BUILD)/syn

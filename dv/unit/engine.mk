@@ -8,7 +8,7 @@ ENGINE_SEED ?= 1
 # adder trees read as latches to Verilator, so that warning is left to the lint targets.
 ENGINE_VFLAGS := --binary --timing --assert -O2 -Wno-fatal -Wno-LATCH -j $(JOBS) --output-groups 0 \
                  --unroll-count 1 --x-assign unique --x-initial unique \
-                 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+                 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" $(COVERAGE_VFLAGS)
 # The bench ROM adds the hazard programs and label addresses to the shipped microcode
 ENGINE_RTL := $(ENGINE_BUILD)/common.f -f rtl/lib/lib_chk.f -f rtl/engine/mmul.f \
               -f rtl/engine/datapath.f -f rtl/engine/engine.f \
@@ -87,7 +87,7 @@ test-seq:
 	    rtl/common.f > $(ENGINE_BUILD)/common.f && \
 	  $(VERILATOR) $(ENGINE_VFLAGS) --top-module msl_seq_tb --Mdir $(ENGINE_BUILD)/seq -o msl_seq_tb \
 	    -f $(ENGINE_RTL) dv/unit/engine/msl_seq_tb.sv && \
-	  $(ENGINE_BUILD)/seq/msl_seq_tb +cases=$(ENGINE_BUILD)/seq_cases.txt'
+	  $(ENGINE_BUILD)/seq/msl_seq_tb +cases=$(ENGINE_BUILD)/seq_cases.txt $(call coverage_file,$@)'
 
 # The same cases with a behavioral multiplier in place of msl_mmul, which checks the
 # sequencer, the microcode and the other units apart from the multiplier. It is run

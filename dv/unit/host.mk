@@ -5,7 +5,7 @@ HOST_SEED ?= 1
 # OPT_SLOW repeats the -fno-inline of -O0. With equal commands ccache keeps one precompiled header
 # for both halves, and GCC writes a different one each time, so half of a mutant copy missed.
 HOST_VFLAGS := --cc --exe --main --timing --assert -O2 -Wno-fatal -j $(JOBS) --output-groups 0 \
-               --x-assign unique --x-initial unique -fno-dfg -Irtl/pkg
+               --x-assign unique --x-initial unique -fno-dfg -Irtl/pkg $(COVERAGE_VFLAGS)
 HOST_CFLAGS := OPT_FAST=-O0 "OPT_SLOW=-O0 -fno-inline" OPT_GLOBAL=-O1
 HOST_RTL := -f rtl/common.f -f rtl/host/regs_qm.f -f rtl/host/regs_qm_chk.f
 
@@ -26,7 +26,7 @@ $(HOST_BUILD)/qm/Vtb_qm: dv/unit/host/tb_qm.sv dv/unit/host/tb_qm_tests.svh $(wi
 	dv/unit/dispatch/build_bench.sh $(HOST_BUILD)/qm Vtb_qm $(JOBS) $(HOST_CFLAGS)
 
 test-regs:
-	@scripts/run_test.sh test-regs bash -c '$(MAKE) --no-print-directory $(HOST_BUILD)/regs/Vtb_regs && $(HOST_BUILD)/regs/Vtb_regs'
+	@scripts/run_test.sh test-regs bash -c '$(MAKE) --no-print-directory $(HOST_BUILD)/regs/Vtb_regs && $(HOST_BUILD)/regs/Vtb_regs $(call coverage_file,test-regs)'
 
 test-qm:
-	@scripts/run_test.sh test-qm bash -c '$(MAKE) --no-print-directory $(HOST_BUILD)/qm/Vtb_qm && $(HOST_BUILD)/qm/Vtb_qm +seed=$(HOST_SEED)'
+	@scripts/run_test.sh test-qm bash -c '$(MAKE) --no-print-directory $(HOST_BUILD)/qm/Vtb_qm && $(HOST_BUILD)/qm/Vtb_qm +seed=$(HOST_SEED) $(call coverage_file,test-qm)'

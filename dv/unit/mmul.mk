@@ -9,7 +9,7 @@ MMUL_SOURCES := $(shell cat rtl/common.f rtl/lib/lib.f rtl/pkg/engine_pkgs.f rtl
 # Verilator, so that warning is off here and left to the lint targets.
 MMUL_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-LATCH -j $(JOBS) --output-groups 0 \
                --unroll-count 1 --x-assign unique --x-initial unique -Irtl/pkg -LDFLAGS -lcrypto \
-               --top-module tb_mmul
+               --top-module tb_mmul $(COVERAGE_VFLAGS)
 MMUL_OPT := -MAKEFLAGS "OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 MMUL_BOUND_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
@@ -32,11 +32,11 @@ $(MMUL_BUILD)/w16/tb_mmul: $(MMUL_SOURCES)
 .PHONY: test-mmul test-mmul-w16
 test-mmul:
 	@mkdir -p $(MMUL_BUILD)
-	@scripts/run_test.sh $@ bash -c '$(MAKE) --no-print-directory $(MMUL_BUILD)/w64/tb_mmul && $(MMUL_BUILD)/w64/tb_mmul +verilator+seed+$(SEED)'
+	@scripts/run_test.sh $@ bash -c '$(MAKE) --no-print-directory $(MMUL_BUILD)/w64/tb_mmul && $(MMUL_BUILD)/w64/tb_mmul +verilator+seed+$(SEED) $(call coverage_file,$@)'
 
 test-mmul-w16:
 	@mkdir -p $(MMUL_BUILD)
-	@scripts/run_test.sh $@ bash -c '$(MAKE) --no-print-directory $(MMUL_BUILD)/w16/tb_mmul && $(MMUL_BUILD)/w16/tb_mmul +verilator+seed+$(SEED)'
+	@scripts/run_test.sh $@ bash -c '$(MAKE) --no-print-directory $(MMUL_BUILD)/w16/tb_mmul && $(MMUL_BUILD)/w16/tb_mmul +verilator+seed+$(SEED) $(call coverage_file,$@)'
 
 # Four small slots of four words and no large slot, at 16-bit words and two lanes. The slots fill
 # the operand, result and accumulator stores exactly, so the last slot's rows end at the top of
@@ -54,4 +54,4 @@ $(MMUL_BUILD)/bound/tb_mmul: $(MMUL_SOURCES)
 .PHONY: test-mmul-bound
 test-mmul-bound:
 	@mkdir -p $(MMUL_BUILD)
-	@scripts/run_test.sh $@ bash -c '$(MAKE) --no-print-directory $(MMUL_BUILD)/bound/tb_mmul && $(MMUL_BUILD)/bound/tb_mmul +bound +verilator+seed+$(SEED)'
+	@scripts/run_test.sh $@ bash -c '$(MAKE) --no-print-directory $(MMUL_BUILD)/bound/tb_mmul && $(MMUL_BUILD)/bound/tb_mmul +bound +verilator+seed+$(SEED) $(call coverage_file,$@)'

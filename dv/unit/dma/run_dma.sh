@@ -14,14 +14,15 @@ mkdir -p "$build"
 verilator --cc --exe --main --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style -fno-dfg \
   --x-assign unique --x-initial unique -j "${JOBS:-4}" \
   --output-split 20000 --output-split-cfuncs 2000 --output-groups 0 \
-  -Mdir "$build/obj" -o Vtb_dma --top-module tb_dma -Irtl/pkg \
+  -Mdir "$build/obj" -o Vtb_dma --top-module tb_dma -Irtl/pkg ${DMA_COVERAGE:-} \
   -f rtl/common.f -f rtl/lib/lib_chk.f -f rtl/host/dma.f -f rtl/host/dma_chk.f \
   dv/unit/dma/dma_axi_if.sv dv/unit/dma/dma_tb_pkg.sv dv/unit/dma/tb_dma.sv &&
   dv/unit/dispatch/build_bench.sh "$build/obj" Vtb_dma "${JOBS:-4}" OPT_FAST=-O0 "OPT_SLOW=-O0 -fno-inline" \
     OPT_GLOBAL=-O1 ||
   { echo "TEST dma_build FAIL testbench did not compile"; exit 1; }
 for name in "$@"; do
-  out=$("$build/obj/Vtb_dma" +case="$name" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 2>&1)
+  out=$("$build/obj/Vtb_dma" +case="$name" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+    ${DMA_COVERAGE:+"+verilator+coverage+file+$DMA_COVERAGE_DIR/test-dma-$name.dat"} 2>&1)
   status=$?
   echo "$out" | grep -v '^TEST '
   verdict=$(echo "$out" | grep "^TEST dma_$name " || true)

@@ -1,0 +1,8 @@
+`verilator_config
+
+// The testbenches and models are not the design, and their line counters slow every run
+coverage_off -file "dv/*"
+coverage_off -file "*/verilated_std.sv"
+
+// Checker modules hold assertions and their bookkeeping only. Their cover properties stay counted.
+coverage_off -file "rtl/chk/*"
