@@ -41,7 +41,9 @@ mixed="$top/mixed"
 mkdir -p "$mixed"
 rm -f "$mixed/top_scaling_signatures.txt"
 timeout "${TOP_TB_TIMEOUT:-900}" "$top/obj/msl_tb_top" +TEST=scaling +SCALING_LONG=2 +SEED="$seed" \
-  +OUT="$mixed" +verilator+rand+reset+2 +verilator+seed+"$seed" >"$top/logs/scaling_mixed.log" 2>&1
+  +OUT="$mixed" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+  ${TOP_TB_COVERAGE_DIR:+"+verilator+coverage+file+$TOP_TB_COVERAGE_DIR/$(basename "$top")_scaling_mixed.dat"} \
+  >"$top/logs/scaling_mixed.log" 2>&1
 status=$?
 if [ $status -eq 124 ]; then
   echo "TEST top_scaling_mixed FAIL time-out"

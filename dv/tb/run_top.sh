@@ -44,7 +44,7 @@ if [ "${TOP_TB_BUILD:-1}" = 1 ]; then
   # and simulated no slower when both builds ran the same tests side by side.
   # Functions are split at 3,000 statements instead of 20,000. GCC then took a
   # fifth less time, and the ecdh test ran no slower.
-  if ! env -u MAKEFLAGS -u MFLAGS "$verilator" --binary --timing --assert -O2 --inline-mult 1 --output-split-cfuncs 3000 -Wno-fatal -j "$jobs" --x-assign unique --x-initial unique \
+  if ! env -u MAKEFLAGS -u MFLAGS "$verilator" --binary --timing --assert -O2 --inline-mult 1 --output-split-cfuncs 3000 -Wno-fatal -j "$jobs" --x-assign unique --x-initial unique ${TOP_TB_COVERAGE:-} \
       -MAKEFLAGS "OPT_FAST=${TOP_TB_OPT_FAST:--O1} OPT_SLOW=-O0 OPT_GLOBAL=-O1" -LDFLAGS -lcrypto -Irtl/pkg -Idv/common -Idv/tb --top-module msl_tb_top "${params[@]}" \
       --Mdir "$out/obj" -o msl_tb_top \
       -f rtl/msl_pke.f -f rtl/msl_pke_chk.f dv/common/msl_ossl_pkg.sv dv/common/msl_ossl_dpi.c dv/common/msl_ossl_point.c \
@@ -69,7 +69,8 @@ run_one() {
   rm -f "$out/top_${name}_signatures.txt"
   local TIMEFORMAT="%R %U %S"
   { time timeout "$limit" "$out/obj/msl_tb_top" +TEST="$name" +SEED="$seed" +OUT="$out" \
-    +verilator+rand+reset+2 +verilator+seed+"$seed" ${TOP_TB_PLUSARGS:-} >"$log" 2>&1; } 2>"$out/logs/$name.time"
+    +verilator+rand+reset+2 +verilator+seed+"$seed" ${TOP_TB_PLUSARGS:-} \
+    ${TOP_TB_COVERAGE_DIR:+"+verilator+coverage+file+$TOP_TB_COVERAGE_DIR/$(basename "$out")_$name.dat"} >"$log" 2>&1; } 2>"$out/logs/$name.time"
   local status=$?
   if [ $status -eq 124 ]; then
     echo "TEST top_$name FAIL time-out after $limit s" >>"$log"
@@ -82,7 +83,7 @@ run_one() {
   fi
 }
 export -f run_one
-export out seed limit TOP_TB_PLUSARGS
+export out seed limit TOP_TB_PLUSARGS TOP_TB_COVERAGE_DIR
 printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}'
 
 for name in "${tests[@]}"; do

@@ -27,12 +27,12 @@ TESTS += test-top
 # leaves no binary, and each of them reports it.
 top-bench:
 	@mkdir -p $(TOP_TB_DIR)
-	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) JOBS=$(JOBS) TOP_TB_RUN=0 TOP_TB_HEADER=0 \
+	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) JOBS=$(JOBS) $(COVERAGE_TOP_ENV) TOP_TB_RUN=0 TOP_TB_HEADER=0 \
 	  scripts/run_test.sh --time top-bench \
 	  dv/tb/run_top.sh $(TOP_TB_DIR) $(TOP_TB_SEED) > $(TOP_TB_DIR)/bench.log 2>&1 || true
 
 test-top: top-bench
-	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) JOBS=$(JOBS) TOP_TB_BUILD=0 TOP_TB_PLUSARGS="$(TOP_TB_PLUSARGS)" \
+	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) JOBS=$(JOBS) $(COVERAGE_TOP_ENV) TOP_TB_BUILD=0 TOP_TB_PLUSARGS="$(TOP_TB_PLUSARGS)" \
 	  scripts/run_test.sh $@ dv/tb/run_top.sh $(TOP_TB_DIR) $(TOP_TB_SEED) $(TOP_TB_TESTS)
 
 # One-engine build of the same testbench, the reference of the scaling ratio
@@ -44,7 +44,7 @@ TOP_ONE_DIR := $(BUILD)/top_one_engine
 
 top-one-bench: | top-bench
 	@mkdir -p $(TOP_ONE_DIR)
-	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) JOBS=$(JOBS) TOP_TB_ENGINES=1 TOP_TB_OPT_FAST=-O1 TOP_TB_RUN=0 \
+	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) JOBS=$(JOBS) $(COVERAGE_TOP_ENV) TOP_TB_ENGINES=1 TOP_TB_OPT_FAST=-O1 TOP_TB_RUN=0 \
 	  TOP_TB_HEADER=0 scripts/run_test.sh --time top-one-bench \
 	  dv/tb/run_top.sh $(TOP_ONE_DIR) $(TOP_TB_SEED) > $(TOP_ONE_DIR)/bench.log 2>&1 || true
 
@@ -61,7 +61,7 @@ TESTS += test-top-one-engine
 .PHONY: test-top-one-engine
 
 test-top-one-engine: top-one-bench
-	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) JOBS=$(JOBS) TOP_TB_BUILD=0 TOP_TB_HEADER=0 TOP_TB_PLUSARGS="$(TOP_TB_PLUSARGS)" \
+	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) JOBS=$(JOBS) $(COVERAGE_TOP_ENV) TOP_TB_BUILD=0 TOP_TB_HEADER=0 TOP_TB_PLUSARGS="$(TOP_TB_PLUSARGS)" \
 	  scripts/run_test.sh $@ dv/tb/run_top.sh $(TOP_ONE_DIR) $(TOP_TB_SEED) $(TOP_ONE_TESTS)
 
 # Scaling in CI takes 12 signs on four engines and 8 on one, and no long jobs
@@ -74,7 +74,7 @@ TOP_SCALING_ONE_PLUSARGS ?= +SCALING_SIGNS=8
 TESTS += test-top-scaling
 
 test-top-scaling: top-bench top-one-bench
-	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) JOBS=$(JOBS) TOP_TB_BUILD=0 TOP_TB_HEADER=0 TOP_SCALING_MIXED=0 \
+	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) JOBS=$(JOBS) $(COVERAGE_TOP_ENV) TOP_TB_BUILD=0 TOP_TB_HEADER=0 TOP_SCALING_MIXED=0 \
 	  TOP_TB_PLUSARGS="$(TOP_SCALING_PLUSARGS)" TOP_ONE_PLUSARGS="$(TOP_SCALING_ONE_PLUSARGS)" \
 	  scripts/run_test.sh $@ dv/tb/run_long.sh $(TOP_TB_DIR) $(TOP_ONE_DIR) $(TOP_TB_SEED) scaling
 
@@ -97,7 +97,7 @@ TOP_LONG_TIMEOUT ?= 21600
 .PHONY: test-top-long
 
 test-top-long: top-bench top-one-bench
-	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) JOBS=$(JOBS) TOP_TB_BUILD=0 TOP_TB_PLUSARGS="$(TOP_LONG_PLUSARGS)" \
+	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) JOBS=$(JOBS) $(COVERAGE_TOP_ENV) TOP_TB_BUILD=0 TOP_TB_PLUSARGS="$(TOP_LONG_PLUSARGS)" \
 	  TOP_TB_TIMEOUT=$(TOP_LONG_TIMEOUT) \
 	  scripts/run_test.sh $@ \
 	  dv/tb/run_long.sh $(TOP_TB_DIR) $(TOP_ONE_DIR) $(TOP_TB_SEED) $(TOP_LONG_TESTS)

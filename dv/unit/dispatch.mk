@@ -64,5 +64,5 @@ test-keystore: dispatch-bench
 
 # The smoke test runs on the top-level testbench build, so msl_pke is built once
 test-pke-smoke: top-bench
-	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) JOBS=$(JOBS) TOP_TB_BUILD=0 TOP_TB_HEADER=0 TOP_TB_PLUSARGS="" \
+	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) JOBS=$(JOBS) $(COVERAGE_TOP_ENV) TOP_TB_BUILD=0 TOP_TB_HEADER=0 TOP_TB_PLUSARGS="" \
 	  scripts/run_test.sh $@ dv/tb/run_top.sh $(TOP_TB_DIR) $(TOP_TB_SEED) smoke
