@@ -59,18 +59,18 @@ def ratio(hit, total):
 # Verilator 5.052 never counts an if, else or case arm whose statements hold a return, so such
 # a point reads zero however often it runs. These points are set aside and counted, and a nonzero
 # count among them would show that the rule is wrong.
-sources = {}
+source_lines = {}
 
 
 def holds_return(path, lines):
-    if path not in sources:
-        sources[path] = Path(path).read_text(errors="replace").splitlines() if Path(path).exists() else []
+    if path not in source_lines:
+        source_lines[path] = Path(path).read_text(errors="replace").splitlines() if Path(path).exists() else []
     numbers = []
     for part in filter(None, lines.split(",")):
         first, _, last = part.partition("-")
         numbers.extend(range(int(first), int(last or first) + 1))
-    return any(re.search(r"\breturn\b", sources[path][n - 1].split("//", 1)[0])
-               for n in numbers if 0 < n <= len(sources[path]))
+    return any(re.search(r"\breturn\b", source_lines[path][n - 1].split("//", 1)[0])
+               for n in numbers if 0 < n <= len(source_lines[path]))
 
 
 # Line and branch points by file
@@ -125,8 +125,9 @@ for unit in args.units:
     rows.append((unit, total))
 for name, listing in args.build:
     sources = expand(listing, set())
-    judge("coverage_build_" + name, summed(path for path in by_file if path in sources))
-    rows.append((f"build {name}", summed(path for path in by_file if path in sources)))
+    total = summed(path for path in by_file if path in sources)
+    judge("coverage_build_" + name, total)
+    rows.append((f"build {name}", total))
 
 # Cover properties and covergroup bins must each be reached at least once
 for (path, line, column, kind, comment, module, bin_name), count in sorted(records.items()):
