@@ -48,7 +48,9 @@ mixed_run() {
   mkdir -p "$dir"
   rm -f "$dir/top_scaling_signatures.txt"
   { time timeout "${TOP_TB_TIMEOUT:-900}" "$top/obj/msl_tb_top" +TEST=scaling "$@" +SEED="$seed" \
-    +OUT="$dir" +verilator+rand+reset+2 +verilator+seed+"$seed" >"$log" 2>&1; } 2>"$top/logs/$name.time"
+    +OUT="$dir" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    ${TOP_TB_COVERAGE_DIR:+"+verilator+coverage+file+$TOP_TB_COVERAGE_DIR/$(basename "$top")_$name.dat"} \
+    >"$log" 2>&1; } 2>"$top/logs/$name.time"
   local status=$?
   if [ $status -eq 124 ]; then
     echo "TEST top_$name FAIL time-out" >>"$log"
@@ -59,7 +61,7 @@ mixed_run() {
   fi
 }
 export -f mixed_run
-export top seed
+export top seed TOP_TB_COVERAGE_DIR
 printf '%s\n' \
   "scaling_mixed +SCALING_LONG=2" \
   "scaling_mixed_sign2048 +SCALING_LONG=2 +SCALING_LONG_KIND=sign2048" \

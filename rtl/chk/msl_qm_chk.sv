@@ -58,7 +58,15 @@ module msl_qm_chk
     input queue_t                entry_queue     [NUM_JOBS],
     input func_t                 entry_func      [NUM_JOBS],
     input logic   [NUM_JOBS-1:0] entry_dropped,
-    input logic                  wr_rsp_valid
+    input logic                  wr_rsp_valid,
+
+    // QUEUE STATE
+    input logic [NUM_QUEUES-1:0] phase,
+    input logic [NUM_QUEUES-1:0] queue_error,
+    input logic [NUM_QUEUES-1:0] has_work,
+    input logic [NUM_QUEUES-1:0] queue_ok,
+    input logic [ NUM_FUNCS-1:0] func_ok,
+    input logic [NUM_QUEUES-1:0] eligible
 );
 
   interrupt_held :
@@ -293,6 +301,67 @@ module msl_qm_chk
         progress_watched[e] |-> 32'(progress_age[e]) < progress_bound);
   end
 
+
+  // COVER POINTS
+  // The arbiter registers eligible from the other terms, so those are taken a cycle late
+  logic [NUM_QUEUES-1:0] phase_q;
+  logic [NUM_QUEUES-1:0] ring_reset_q;
+  logic [NUM_QUEUES-1:0] has_work_q;
+  logic [NUM_QUEUES-1:0] queue_ok_q;
+  logic [NUM_QUEUES-1:0] func_ok_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase_q      <= '1;
+      ring_reset_q <= '0;
+      has_work_q   <= '0;
+      queue_ok_q   <= '0;
+      func_ok_q    <= '0;
+    end else begin
+      phase_q      <= phase;
+      ring_reset_q <= ring_reset;
+      has_work_q   <= has_work;
+      queue_ok_q   <= queue_ok;
+      for (int q = 0; q < NUM_QUEUES; q++) func_ok_q[q] <= func_ok[bind_func[q]];
+    end
+  end
+
+  cq_phase_wraps_to_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) |(phase_q & ~phase));
+
+  cq_phase_wraps_to_one :
+  cover property (@(posedge clk) disable iff (!rst_n) |(~phase_q & phase & ~ring_reset_q));
+
+  completion_with_phase_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_second_beat && !wr_data[56]);
+
+  queue_held_by_own_cap :
+  cover property (@(posedge clk) disable iff (!rst_n) |(has_work & ~queue_ok & ~queue_error));
+
+  queue_held_by_function_cap :
+  cover property (@(posedge clk) disable iff (!rst_n) |(has_work_q & queue_ok_q & ~func_ok_q));
+
+  queue_held_by_completion_space :
+  cover property (@(posedge clk) disable iff (!rst_n) |(has_work_q & queue_ok_q & func_ok_q & ~eligible));
+
+  queue_stopped_by_error :
+  cover property (@(posedge clk) disable iff (!rst_n) |(has_work & queue_error));
+
+  queue_stopped_by_completion_error :
+  cover property (@(posedge clk) disable iff (!rst_n) |cpl_error);
+
+  queue_dropped_by_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) |dropped);
+
+  queue_ring_restarted :
+  cover property (@(posedge clk) disable iff (!rst_n) |ring_reset);
+
+  queue_idle :
+  cover property (@(posedge clk) disable iff (!rst_n) |(idle & ~has_work));
+
+  descriptor_read_error :
+  cover property (@(posedge clk) disable iff (!rst_n) fetch_last_beat && fetch_error);
+
 endmodule
 
 bind msl_qm msl_qm_chk u_msl_qm_chk (
@@ -346,5 +415,11 @@ bind msl_qm msl_qm_chk u_msl_qm_chk (
     .entry_queue     (entry_queue),
     .entry_func      (entry_func),
     .entry_dropped   (entry_dropped),
-    .wr_rsp_valid    (cpl_wr.rsp_valid)
+    .wr_rsp_valid    (cpl_wr.rsp_valid),
+    .phase           (u_queues.phase),
+    .queue_error     (u_queues.error),
+    .has_work        (u_arb.has_work),
+    .queue_ok        (u_arb.queue_ok),
+    .func_ok         (u_arb.func_ok),
+    .eligible        (u_arb.eligible)
 );
