@@ -160,4 +160,6 @@ fi
 if [ -n "$schedule" ]; then
   make --no-print-directory -k -j "$slots" -f Makefile -f "$rules" $schedule
 fi
-python3 scripts/summary.py "$BUILD" "${lint[@]}" elab-engine elab-dpu elab-rot formal-ct $tests $mutants
+# The coverage report merges the files that the tests above left, so it runs after them
+make --no-print-directory coverage-report || true
+python3 scripts/summary.py "$BUILD" "${lint[@]}" elab-engine elab-dpu elab-rot formal-ct $tests $mutants coverage
