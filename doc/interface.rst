@@ -1151,6 +1151,11 @@ the set:
 
 A set therefore takes at most about 935 cycles, within the 999 budgeted.
 
+The key store acks a set once every row of each slot of the set has been
+cleared, so zeroizations of other slots (by ``KEY_CMD``) do not delay it. A ``KEY_CMD`` for a slot of the set during the set starts a
+zeroization of its own, which can still hold ``KEY_BUSY`` after ``flr_done``.
+The slot is empty and not VALID at ``flr_done`` in either case.
+
 An FLR of the PF (``flr_req[0]``) resets all 64 functions, all PF registers
 and all slots, and pulses ``flr_done[0]`` only. A VF whose FLR is in the same
 set gets its own ``flr_done`` as well.

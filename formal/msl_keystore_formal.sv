@@ -40,10 +40,7 @@ module msl_keystore_formal
 
     // WATCHED ROW
     input slot_t       watch_slot,
-    input logic  [5:0] watch_row,
-
-    // HELD-ACK SNAPSHOT
-    input logic snap
+    input logic  [5:0] watch_row
 );
 
   localparam int unsigned SLOT_ROWS = SLOT_WORDS / 8;
@@ -251,11 +248,16 @@ module msl_keystore_formal
   // commands come meanwhile, because a command that meets the sweep of a slot
   // marks it again but does not undo the rows already written. A slot
   // reserved again after the set has a new owner and is no longer followed.
+  // At the ack such a slot may be marked only by a request that met or
+  // followed the end of its sweep in the set.
   localparam int unsigned FLR_BOUND = NUM_SLOTS * GROUP_ROWS + 2;
 
   logic [           5:0] set_age;  // since the latest set arrived
   logic [ NUM_SLOTS-1:0] set_follow;
   logic [ NUM_SLOTS-1:0] set_dirty;  // followed, rows still to clear
+  logic [ NUM_SLOTS-1:0] sweep_end;
+  logic [ NUM_SLOTS-1:0] swept_in_set;
+  logic [ NUM_SLOTS-1:0] marked_again;
   logic [GROUP_ROWS-1:0] rows_zero                                   [NUM_SLOTS];
 
   always_ff @(posedge clk) begin
@@ -265,16 +267,26 @@ module msl_keystore_formal
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_set
     assign set_dirty[s] = set_follow[s] && !(&rows_zero[s]);
+    assign sweep_end[s] = u_keystore.sweep_clear && (u_keystore.sweep_slot == slot_t'(s));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        set_follow[s] <= 1'b0;
-        rows_zero[s]  <= '0;
+        set_follow[s]   <= 1'b0;
+        swept_in_set[s] <= 1'b0;
+        marked_again[s] <= 1'b0;
+        rows_zero[s]    <= '0;
       end else begin
         if (reset_start) begin
           set_follow[s] <= reset_all || |(key.slot_owner[s] & reset_funcs & reset_flrs);
         end else if (rsv_take && rsv_slot == slot_t'(s)) begin
           set_follow[s] <= 1'b0;
+        end
+        if (reset_start || !reset_valid) begin
+          swept_in_set[s] <= 1'b0;
+          marked_again[s] <= 1'b0;
+        end else begin
+          if (sweep_end[s]) swept_in_set[s] <= 1'b1;
+          if (u_keystore.zero_now[s] && (sweep_end[s] || swept_in_set[s])) marked_again[s] <= 1'b1;
         end
         if (u_keystore.sweep_write && u_keystore.sweep_slot == slot_t'(s)) begin
           rows_zero[s][u_keystore.sweep_row] <= 1'b1;
@@ -291,63 +303,16 @@ module msl_keystore_formal
         if (fnrst.ack) begin
           slot_of_set_cleared :
           assert (&rows_zero[s] && !key.slot_valid[s] && !key.slot_loading[s] &&
-                  !u_keystore.zero_mark[s]);
+                  (!u_keystore.zero_mark[s] || marked_again[s]));
         end
       end
     end
   end
 
-  // HELD ACK
+  // ACK BOUND
   // Without loads, copies or tamper the ack of a set waits only for the
-  // sweep. The cover looks for a return to the same sweep state within one
-  // wait, which zeroize commands can then repeat for ever.
+  // sweep of its own slots, two cycles after the bound of those slots.
   localparam int unsigned SET_ACK_BOUND = FLR_BOUND + 2;
-
-  typedef struct packed {
-    logic [1:0]           fn_state;
-    logic [NUM_SLOTS-1:0] zero_mark;
-    logic [NUM_SLOTS-1:0] zero_now;
-    slot_t                sweep_slot;
-    logic [3:0]           sweep_row;
-    logic [5:0]           sweep_base;
-    logic [NUM_SLOTS-1:0] slot_valid;
-    logic [NUM_SLOTS-1:0] slot_loading;
-    logic [NUM_SLOTS-1:0] slot_revoked;
-  } sweep_state_t;
-
-  sweep_state_t sweep_state;
-  sweep_state_t snap_state;
-  logic         snap_taken;
-  logic         acked_since_snap;
-  logic         set_waits;
-
-  assign sweep_state = '{
-          fn_state: u_keystore.fn_state,
-          zero_mark: u_keystore.zero_mark,
-          zero_now: u_keystore.zero_now,
-          sweep_slot: u_keystore.sweep_slot,
-          sweep_row: u_keystore.sweep_row,
-          sweep_base: 6'(u_keystore.sweep_base),
-          slot_valid: key.slot_valid,
-          slot_loading: key.slot_loading,
-          slot_revoked: u_keystore.slot_revoked
-      };
-
-  // A set with an FLR that waits in FN_WAIT
-  assign set_waits = reset_valid && (reset_flrs != '0) && (u_keystore.fn_state == 2'd2);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      snap_taken       <= 1'b0;
-      snap_state       <= '0;
-      acked_since_snap <= 1'b0;
-    end else if (snap && !snap_taken && set_waits) begin
-      snap_taken <= 1'b1;
-      snap_state <= sweep_state;
-    end else if (fnrst.ack) begin
-      acked_since_snap <= 1'b1;
-    end
-  end
 
   if (SWEEP_ONLY) begin : g_sweep_only
     always_comb begin
@@ -371,9 +336,9 @@ module msl_keystore_formal
           set_age >= 6'(SET_ACK_BOUND)) begin
         set_acked_within_bound : assert (fnrst.ack);
       end
+      // The ack of a set whose own slot was marked again as its sweep ended
       if (rst_n) begin
-        ack_held_for_ever :
-        cover (snap_taken && !acked_since_snap && set_waits && sweep_state == snap_state);
+        ack_after_mark_kept : cover (fnrst.ack && |(set_follow & marked_again));
       end
     end
   end

@@ -77,7 +77,7 @@ formal-keystore: formal-setup
 	  $(call FORMAL_UNIT_RUN,keystore,keystore_flr,cover,$(FORMAL_UNITS_LIMIT),-G SWEEP_ONLY=1) || status=1; \
 	  exit $$status
 
-# Zeroize commands hold the ack of a set for ever: the bound fails and the cover finds the loop
+# The ack of a set under free zeroize commands, and a cover of an ack whose own slot was marked again
 formal-keystore-ack: formal-setup
 	@$(call FORMAL_UNIT_BOUND_AND_COVER,keystore,keystore_ack,bmc3,$(FORMAL_UNITS_LONG_LIMIT),-G SWEEP_ONLY=1 -G ACK_BOUND=1)
 

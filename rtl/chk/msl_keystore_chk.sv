@@ -110,25 +110,40 @@ module msl_keystore_chk
   // since, so rows swept before the set arrived count too (a set that meets
   // the sweep after reset). A slot reserved again after the set arrived has a
   // new owner, and a load may already be writing it, so it is no longer
-  // followed.
+  // followed. The slot may be marked at the ack only by a request that met
+  // or followed the end of its sweep in the set.
   localparam int unsigned GROUP_ROWS = SLOT_WORDS / 8 / 4;
 
   logic [ NUM_SLOTS-1:0] set_hit;
   logic [ NUM_SLOTS-1:0] follow;
-  logic [GROUP_ROWS-1:0] rows_zero[NUM_SLOTS];
+  logic [ NUM_SLOTS-1:0] sweep_end;
+  logic [ NUM_SLOTS-1:0] swept_in_set;
+  logic [ NUM_SLOTS-1:0] marked_again;
+  logic [GROUP_ROWS-1:0] rows_zero   [NUM_SLOTS];
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_set
     assign set_hit[s] = fn_all || |(slot_owner[s] & fn_funcs & fn_flr);
+    assign sweep_end[s] = sweep_write && (sweep_slot == slot_t'(s))
+        && (sweep_row == 4'(GROUP_ROWS - 1));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        follow[s]    <= 1'b0;
-        rows_zero[s] <= '0;
+        follow[s]       <= 1'b0;
+        swept_in_set[s] <= 1'b0;
+        marked_again[s] <= 1'b0;
+        rows_zero[s]    <= '0;
       end else begin
         if (fn_valid && !fn_valid_q) begin
           follow[s] <= set_hit[s];
         end else if (!fn_valid || (rsv_ready && rsv_ok && (rsv_slot == slot_t'(s)))) begin
           follow[s] <= 1'b0;
+        end
+        if (!fn_valid || (fn_valid && !fn_valid_q)) begin
+          swept_in_set[s] <= 1'b0;
+          marked_again[s] <= 1'b0;
+        end else begin
+          if (sweep_end[s]) swept_in_set[s] <= 1'b1;
+          if (zero_now[s] && (sweep_end[s] || swept_in_set[s])) marked_again[s] <= 1'b1;
         end
         if (sweep_write && (sweep_slot == slot_t'(s))) rows_zero[s][sweep_row] <= 1'b1;
         if (load_write && (load_slot == slot_t'(s))) rows_zero[s] <= '0;
@@ -137,7 +152,8 @@ module msl_keystore_chk
 
     slot_of_set_cleared :
     assert property (@(posedge clk) disable iff (!rst_n)
-        fn_ack && follow[s] |-> !slot_valid[s] && !slot_loading[s] && !zero_mark[s] && (&rows_zero[s]));
+        fn_ack && follow[s] |->
+        !slot_valid[s] && !slot_loading[s] && (!zero_mark[s] || marked_again[s]) && (&rows_zero[s]));
   end
 
   // SET BOUNDS

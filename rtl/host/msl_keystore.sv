@@ -62,7 +62,8 @@ module msl_keystore
   fn_state_e                   fn_state;
   logic        [NUM_FUNCS-1:0] fn_flr_funcs;  // functions of the set reset by FLR
   logic                        fn_all;
-  logic                        fn_flr;
+  logic        [NUM_SLOTS-1:0] fn_early_hit;
+  logic        [NUM_SLOTS-1:0] fn_pending;  // slots of the set not yet swept
 
   // SWEEP
   slot_t                       sweep_slot;
@@ -153,6 +154,8 @@ module msl_keystore
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_flr_hit
     assign flr_hit[s] = (fn_state == FN_APPLY) && (fn_all || |(slot_owner[s] & fn_flr_funcs));
+    assign fn_early_hit[s] = (fn_state == FN_IDLE) && fnrst.valid && zero_now[s]
+        && (fnrst.all || |(slot_owner[s] & fnrst.funcs & fnrst.flr));
   end
 
   always_comb begin
@@ -188,7 +191,6 @@ module msl_keystore
       fn_state     <= FN_IDLE;
       fn_flr_funcs <= '0;
       fn_all       <= 1'b0;
-      fn_flr       <= 1'b0;
       fnrst.ack    <= 1'b0;
     end else begin
       fnrst.ack <= 1'b0;
@@ -197,13 +199,12 @@ module msl_keystore
           if (fnrst.valid) begin
             fn_flr_funcs <= fnrst.funcs & fnrst.flr;
             fn_all       <= fnrst.all;
-            fn_flr       <= fnrst.all || |(fnrst.funcs & fnrst.flr);
             fn_state     <= FN_APPLY;
           end
         end
         FN_APPLY: fn_state <= FN_WAIT;
         FN_WAIT: begin
-          if (!fn_flr || !key_busy) begin
+          if (fn_pending == '0) begin
             fnrst.ack <= 1'b1;
             fn_state  <= FN_DONE;
           end
@@ -213,6 +214,20 @@ module msl_keystore
         end
         default:  fn_state <= FN_IDLE;
       endcase
+    end
+  end
+
+  // SLOTS OF THE SET
+  // The ack waits for one sweep of each slot of the set, not for key_busy,
+  // because zeroize commands can keep other slots marked for ever. A slot
+  // whose owner is cleared by a zeroization in the first cycle of the set
+  // is taken then, since FN_APPLY no longer sees its owner. A command that
+  // marks a slot again as its sweep ends does not hold the ack.
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_pending
+    always_ff @(posedge clk) begin
+      if (!rst_n) fn_pending[s] <= 1'b0;
+      else if (flr_hit[s] || fn_early_hit[s]) fn_pending[s] <= 1'b1;
+      else if (sweep_clear && (sweep_slot == slot_t'(s))) fn_pending[s] <= 1'b0;
     end
   end
 
