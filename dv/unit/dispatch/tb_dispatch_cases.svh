@@ -1483,7 +1483,7 @@
   // inlines a task into its caller, so one process calling every case would
   // compile as one very large function.
   localparam int unsigned DISPATCH_CASES = 20;
-  localparam string CASE_NAMES[25] = '{
+  localparam string CASE_NAMES[26] = '{
       "decode_order",
       "key_load",
       "early_end",
@@ -1508,7 +1508,8 @@
       "zeroize_copy",
       "zeroize_time",
       "copy_back_to_back",
-      "key_sets"
+      "key_sets",
+      "key_set_commands"
   };
 
   int case_turn = -1;
@@ -1684,6 +1685,12 @@
   initial begin
     wait (case_turn == 24);
     case_key_sets();
+    case_turn = -1;
+  end
+
+  initial begin
+    wait (case_turn == 25);
+    case_key_set_commands();
     case_turn = -1;
   end
 

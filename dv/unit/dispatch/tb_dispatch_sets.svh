@@ -276,3 +276,87 @@
     check(key.slot_loading == '0, "slot LOADING after the PF FLR");
     end_case("keystore_flr_sets");
   endtask
+
+  // SET ACK AGAINST ZEROIZE COMMANDS
+  // Until hammer_until, a command for each hammered slot lands in the cycle
+  // in which the sweep writes that slot's last row, which keeps the slot
+  // marked. The command is raised one cycle ahead because the store
+  // registers its requests.
+  localparam logic [3:0] SWEEP_ROW_BEFORE_LAST = 4'(SLOT_WORDS / 32 - 2);
+
+  logic hammer_on = 1'b0;
+  longint hammer_until = 0;
+  slot_t hammer_slot[2];
+  int hammer_hits[2];
+
+  initial begin
+    forever begin
+      wait (hammer_on);
+      while (hammer_on) begin
+        @(negedge clk);
+        key_cmd_valid = 1'b0;
+        if (hammer_on && cycle < hammer_until) begin
+          /*verilator unroll_disable*/
+          for (int h = 0; h < 2; h++) begin
+            if (u_keystore.zero_mark[hammer_slot[h]] && (u_keystore.sweep_slot == hammer_slot[h])
+                && (u_keystore.sweep_row == SWEEP_ROW_BEFORE_LAST)) begin
+              key_cmd_valid = 1'b1;
+              key_cmd_all   = 1'b0;
+              key_cmd_slot  = hammer_slot[h];
+              hammer_hits[h]++;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // An FLR of function 1 owns slot 1, while the PF keeps slot 20 marked and
+  // marks slot 1 again as the set's own sweep of it ends. The key store must
+  // ack within one sweep pass over every slot and the cycles that mark them.
+  // The commands stop 450 cycles into the set, so that no mark outlives the
+  // zeroization bound of the checker when the ack is held.
+  localparam int unsigned SWEEP_PASS_BOUND = NUM_SLOTS * SLOT_WORDS / 32 + 4;
+
+  task automatic case_key_set_commands();
+    localparam slot_t SET_SLOT = slot_t'(1);
+    localparam slot_t OTHER_SLOT = slot_t'(20);
+    status_e st;
+    int cycles;
+    longint start;
+    begin_case();
+    reset_all();
+    put_field(OPERAND_BASE + 32, D_VALUE);
+    run_load(0, OPERAND_BASE + 32, SET_SLOT, 64'h2, st);
+    expect_status(st, STS_SUCCESS, "load of the slot of function 1");
+    run_load(1, OPERAND_BASE + 32, OTHER_SLOT, 64'h4, st);
+    expect_status(st, STS_SUCCESS, "load of the slot of function 2");
+
+    key_command(1'b0, OTHER_SLOT);
+    hammer_slot[0] = OTHER_SLOT;
+    hammer_slot[1] = SET_SLOT;
+    hammer_hits[0] = 0;
+    hammer_hits[1] = 0;
+    hammer_until = cycle + 452;
+    hammer_on = 1'b1;
+    function_reset(1, 1'b0, 1'b1, cycles);
+    check(hammer_hits[0] > 0 && hammer_hits[1] > 0, $sformatf(
+          "commands met the sweep end %0d times on slot %0d and %0d times on slot %0d",
+          hammer_hits[0], OTHER_SLOT, hammer_hits[1], SET_SLOT));
+    check(key_ack_cycles >= 0 && key_ack_cycles <= SWEEP_PASS_BOUND, $sformatf(
+          "key store acked the set after %0d cycles under zeroize commands, bound %0d",
+          key_ack_cycles, SWEEP_PASS_BOUND));
+    check(!key.slot_valid[SET_SLOT] && !key.slot_loading[SET_SLOT], "slot of the set not empty at the ack");
+    $display("MEASURE keystore_set_ack_under_commands_cycles %0d (FLR of function 1, PF commands at every sweep end)",
+             key_ack_cycles);
+
+    // Commands stopped, both slots clear within one pass
+    @(negedge clk);
+    hammer_on = 1'b0;
+    wait_cycles(2);
+    start = cycle;
+    while (key_busy && cycle - start < 1000) @(posedge clk);
+    check(!key_busy, "store still busy after the commands stopped");
+    expect_slots('0, "after the commands stopped");
+    end_case("keystore_set_commands");
+  endtask
