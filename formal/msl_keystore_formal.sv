@@ -311,7 +311,7 @@ module msl_keystore_formal
 
   // ACK BOUND
   // Without loads, copies or tamper the ack of a set waits only for the
-  // sweep of its own slots, two cycles after the bound of those slots.
+  // sweep of its own slots, so it comes within two cycles of their bound.
   localparam int unsigned SET_ACK_BOUND = FLR_BOUND + 2;
 
   if (SWEEP_ONLY) begin : g_sweep_only
