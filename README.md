@@ -180,6 +180,7 @@ elab`, fail, shown on scratch copies of the tree with one fault each in
 
 Other targets outside `make ci`: `formal-ct-ci`, `formal-ct-leak`,
 `formal-ct-sim`, `formal-long`, `formal-qm-deep`, `formal-qm-prove`,
+`formal-qm-progress`, `formal-keystore-ack`, `formal-keystore-flr-prove`,
 `formal-dma-prove`, `formal-keystore-deep`, `formal-keystore-prove`,
 `formal-dispatch-deep`, `mutants-equiv`, `test-seq-refmul`, `synth` (the full
 `msl_pke`), `synth-host`, `synth-engine`, `synth-mmul`, `synth-dma` and
@@ -364,6 +365,7 @@ the counts of killed, proved, waived, surviving and unbuilt rows.
 | Context zeroization | 128 cycles | 128 write cycles, done 129 cycles after the request | `test-opram` |
 | Zeroization of all 32 full slots (command, PF FLR) | at most 512 cycles | 387, 391 | `test-keystore` |
 | Key store acknowledgement of a set with two FLRs and a falling enable, four of six full slots to clear | at most 512 cycles | 54 | `test-keystore` |
+| Key store acknowledgement of an FLR set while the PF zeroizes another slot and the set's own slot as each sweep ends | at most 512 cycles | 57 | `test-keystore` |
 | READY after reset | at most 1,024 cycles | 399, counted from the previous reset release (about 9 cycles early) | `test-pke-smoke` |
 | Reads and writes outstanding on AXI | 16 and 8 | 16 and 8 | `test-dma` |
 | `make ci` on 8 cores, from a clean clone | at most 90 CPU-minutes (user plus system), aim 30 minutes | 77 CPU-minutes (4,450 s user, 191 s system) and 14 minutes of wall time (859 s), clean clone, empty HOME, nothing else running but a paused layout run; 3,435 verdicts passed, 5 failed (the 5 listed known failures) | `.ci/run` |
@@ -542,18 +544,6 @@ Each line is a failing test, a missed target or a feature not built yet.
   products run as loops in both engines, and its run took 29.9 CPU-seconds
   against 13.7 before the digit products changed form (`make test-ct-pair`
   on a loaded machine).
-- Zeroize commands from the PF can hold a reset set's acknowledgement for
-  ever. The key store acknowledges a set that has an FLR only when no slot
-  at all is marked (`key_busy` low), not when the set's own slots are clear.
-  A zeroize command that meets the end of its slot's sweep keeps that slot
-  marked for another pass, so a PF that times one command per pass of the
-  sweep (43 cycles at full size) keeps `key_busy` high, even with slots the
-  set does not own, and no function of the set gets `flr_done`.
-  `formal-keystore-ack` (outside CI) fails `set_acked_within_bound` at
-  cycle 30, and its cover finds the key store back in the same sweep state
-  after one command (cycles 13 and 26). The checker's
-  `set_acked_within_bound` (512 cycles) holds the same bound in simulation,
-  where no test repeats commands during a set.
 - `msl_ram_1p_chk` checks `address_in_range` from the second clock edge on,
   because the RAM wrapper has no reset port and its enable and address hold
   start-up values at the first edge.
@@ -621,7 +611,7 @@ Each line is a failing test, a missed target or a feature not built yet.
   |---|---|---|---|
   | `formal-keystore-flr-prove` | as the FLR run | every property holds in every reachable state (abc pdr) | 188 s |
   | `formal-qm-progress` | as `formal-qm`, no resets or tamper, every wait at most one cycle | no counterexample within 20 cycles | 10 s, cover 3 s |
-  | `formal-keystore-ack` | as the FLR run, loads idle too | counterexample at cycle 30 (known issue above) | cover 2 s |
+  | `formal-keystore-ack` | as the FLR run, loads idle too, zeroize commands free | no counterexample within 40 cycles; the cover reaches the ack of a set whose own slot was marked again as its sweep ended (cycle 26); on the tree before the fix the bound failed at cycle 30 | 4 s, cover 1 s |
   | `formal-dispatch-deep` | as `formal-dispatch` | no counterexample within 18 cycles | 424 s |
   | `formal-dma-prove`, each path alone | as `formal-dma` | abc pdr stopped at 20 minutes, frames 10 and 16 | |
   | `formal-qm-prove` with the progress assumptions | as `formal-qm-progress` | abc pdr stopped at 20 minutes | |
@@ -652,7 +642,11 @@ Each line is a failing test, a missed target or a feature not built yet.
     Every slot whose owner mask holds an FLR function of a set is swept to
     zero and is neither valid nor loading within 12 cycles per slot and two
     (26 here, 386 at full size), whatever zeroize commands arrive meanwhile,
-    and is unmarked at the ack. The copy tracking, the request age and the
+    and is unmarked at the ack unless a command met or followed the end of
+    its sweep. A reset set is acknowledged once each slot of the set has
+    been swept, so zeroize commands timed to the end of a sweep, which keep
+    `KEY_BUSY` high, no longer hold `flr_done` (`formal-keystore-ack`, and
+    `test-keystore` case `keystore_set_commands`). The copy tracking, the request age and the
     owner test are one module (`rtl/chk/msl_keystore_track.sv`) that the
     harness and `msl_keystore_chk` share. The RAM is a stand-in that keeps
     two bits of each word, and abc bmc3 is used because smtbmc on the
