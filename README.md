@@ -62,7 +62,8 @@ runs its own checks on it: `hierarchy -check`, `proc`, `check -assert
 latches, and a `select -assert-none` on variable bits that the frontend ties
 to x because nothing assigns them), the constant-time proof
 `formal-ct`, every test target on fixed seeds and the 31 mutant rows as one
-scheduled make run, and ends with a line `N passed, N failed`. Single targets
+scheduled make run, then the coverage report on the files those tests left,
+and ends with a line `N passed, N failed`. Single targets
 are `make lint`, `make elab`, `make test`, `make mutants` and the test targets
 listed below. Verilator builds go through ccache, with the cache inside the
 build folder.
@@ -182,7 +183,9 @@ Other targets outside `make ci`: `formal-ct-ci`, `formal-ct-leak`,
 `formal-ct-sim`, `formal-long`, `formal-qm-deep`, `formal-qm-prove`,
 `formal-qm-progress`, `formal-keystore-ack`, `formal-keystore-flr-prove`,
 `formal-dma-prove`, `formal-keystore-deep`, `formal-keystore-prove`,
-`formal-dispatch-deep`, `mutants-equiv`, `test-seq-refmul`, `synth` (the full
+`formal-dispatch-deep`, `mutants-equiv`, `test-seq-refmul`, `time-engine`
+(each engine module beside the multiplier placed coarsely with its fanout
+repaired and timed under the unit SDC), `synth` (the full
 `msl_pke`), `synth-host`, `synth-engine`, `synth-mmul`, `synth-dma` and
 `pnr-engine`.
 
@@ -317,20 +320,92 @@ two waived rows, each with its reason in `dv/known_failures.txt`, and row 33
 does not build, which is neither a kill nor a pass. The CI summary prints
 the counts of killed, proved, waived, surviving and unbuilt rows.
 
+## Coverage
+
+Line and branch coverage is taken from the unit benches and the
+root-of-trust bench, which build with `--coverage-line --coverage-user`.
+The top-level builds (`build/top`, `build/top_one_engine`) build with
+`--coverage-user` only, so they count cover points but no lines. Every run
+of an instrumented binary writes its own file to `build/cov`. In CI the
+report runs after the tests, on the files that they left, so no test is
+built or run a second time. Alone, `make coverage` runs the tests first.
+
+`make coverage` runs the tests below and then `make coverage-report`. The
+report merges the files with `verilator_coverage --write`, writes annotated
+sources to `build/cov/annotate`, and gives one verdict per unit, per
+shipped build and per cover point. It fails when a unit or a build is under
+90 % of its line or branch points, when a cover point or covergroup bin was
+never reached, and when a run that it expects left no file. The table of
+units and modules is written to `build/cov/units.md` and the points never
+reached to `build/cov/missed.txt`.
+
+| source of coverage | tests |
+|---|---|
+| lines, branches and cover points | `test-regs`, `test-qm`, `test-dma` (one file per case), `test-entropy`, `test-dispatch`, `test-dispatch-one-engine`, `test-keystore`, `test-addsub`, `test-addsub-w16`, `test-opram`, `test-scalar`, `test-scalar-w16`, `test-mmul`, `test-mmul-w16`, `test-mmul-bound`, `test-seq`, `test-rot` |
+| cover points only | `test-top`, `test-top-one-engine`, `test-top-scaling`, `test-pke-smoke` |
+
+`COVERAGE=0` builds every bench without coverage. The bench binaries
+that make keeps as files are not rebuilt when only that setting changes,
+and a binary built with coverage writes `coverage.dat` to the working
+folder when it runs without the file argument, so a build and its runs
+must take the same setting.
+
+Verilator counts a line point for each block of statements and each
+`case` item, and a branch point for each arm of an `if` and of a `?:`. A statement that runs in
+several benches, instances or parameter sets is one point, reached if any
+run reached it.
+
+COVERAGE_TABLE
+
+### Exclusions
+
+The exclusions are in `dv/cov/exclusions.vlt`, each with its reason:
+
+- The testbenches, models and Verilator's own `verilated_std.sv` are not
+  counted, because they are not the design.
+- The line points of the checker modules in `rtl/chk` are not counted.
+  Their cover properties and covergroups are.
+- Verilator 5.052 never counts an `if`, `else` or `case` arm whose
+  statements hold a `return`, so such a point reads zero however often it
+  runs (a function such as the address decode of `msl_regs` shows it). The
+  report sets these arms aside and prints their number per unit. If one of
+  them is ever counted, the unit's verdict fails, because the rule would
+  then be wrong.
+
+No design line is excluded. Unreached default arms of fully decoded
+`case` statements are still counted as missed.
+
+### Cover points
+
+The cover points are cover properties and covergroups in the bound
+checkers, so every build that takes `--coverage-user` counts them.
+
+| plan item | where | points | reached |
+|---|---|---|---|
+| every opcode with every size, every status | covergroup `job_end_cg` in `msl_dispatch_chk`, sampled at each job end: 8 opcodes, 7 sizes, their 56 pairs, 15 statuses, and the 26 pairs with a program ending SUCCESS | 112 bins | 111 |
+| queue states and the phase wrap | `msl_qm_chk`: CQ phase wrap to 0 and back to 1, a completion written with phase 0, a queue with work held by its own cap, by its function's cap and by CQ space, stopped by a descriptor error and by a completion-write error, dropped by a reset, ring restarted, idle, descriptor read error | 12 | 12 |
+| each DMA error on each channel | `msl_dma_chk`: SLVERR and DECERR on descriptor reads, operand reads, completion writes and result writes, and the error flag delivered to each of the four clients | 12 | 11 |
+| every kind of reset meeting every job stage | `msl_dispatch_chk`: FLR, falling enable, PF FLR, tamper rise and block reset, each in the first cycle of the reset, against a job of a hit function in decode, the dispatcher queue, staging, a staged context, a running context and the end register | 30 | 21 |
+| the multiplier's accumulator bypass | `msl_mmul_chk` (`accumulator_bypass_taken`, and four more on the streamed start, the copy and the scrub) | 5 | 5 |
+| scoreboard stalls of each unit | `msl_seq_chk`: read-after-write, write-after-read and write-after-write stalls of the multiplier, add/subtract and scalar commands, and stalls on a busy tag and a pending flag | 11 | 9 |
+
+The cover points not reached are known failures (`dv/known_failures.txt`),
+each with its reason there.
+
 ## Measured figures
 
 | figure | target | measured | make target |
 |---|---|---|---|
 | P-256 ECDSA sign, dispatch to done, one engine | at most 60,000 cycles, zero spread | 50,000 cycles, spread 0 over 17 jobs (one random key, the edge values and the aborts); 77 jobs with 64 random keys in `test-engine-sign-sweep` on an earlier tree | `test-engine-sign` |
 | P-256 signatures checked by Python `cryptography` | every signature | 13 of 13 | `test-engine-sign` |
-| P-256 sign program, end of work before padding | none | 41,915 cycles | `test-seq` |
-| P-256 ECDSA verify, start to done, one engine | at most 120,000 cycles | 78,000 cycles, spread 0 over 16 jobs (end of work 70,173) | `test-engine-ec` |
+| P-256 sign program, end of work before padding | none | 40,466 cycles | `test-seq` |
+| P-256 ECDSA verify, start to done, one engine | at most 120,000 cycles | 78,000 cycles, spread 0 over 16 jobs (end of work 72,242) | `test-engine-ec` |
 | P-256 key generation and ECDH, start to done | zero spread | 44,000 and 86,000 cycles, spread 0 over 10 and 14 jobs | `test-engine-ec` |
 | P-384 sign, verify, key generation and ECDH, start to done | zero spread | 260,000, 200,000, 190,000 and 190,000 cycles, spread 0 over 2, 3, 2 and 2 jobs | `test-engine-ec` |
 | P-521 sign, verify, key generation and ECDH, start to done | zero spread | 600,000, 900,000, 530,000 and 530,000 cycles, spread 0, on an earlier tree | `test-engine-ec-p521` |
 | P-256 verify, key generation and ECDH over 64 random keys | zero spread | spread 0 over 142, 72 and 76 jobs | `test-engine-ec-sweep ENGINE_EC_SWEEP_SIZES=p256` |
 | P-384 sign, verify, key generation and ECDH over 64 random keys and the edge values | zero spread | 260,000, 200,000, 190,000 and 190,000 cycles, spread 0 over 73, 142, 72 and 76 jobs, on the tree before the multiplier's RAM rows | `test-engine-ec-sweep ENGINE_EC_SWEEP_SIZES=p384` |
-| X25519, start to done, one engine | zero spread | 115,000 cycles, spread 0 over 13 jobs (end of work 108,763) | `test-engine-x25519` |
+| X25519, start to done, one engine | zero spread | 115,000 cycles, spread 0 over 13 jobs (end of work 111,638) | `test-engine-x25519` |
 | X25519 over 64 random keys and the edge values | zero spread | 115,000 cycles, spread 0 over 103 jobs | `test-engine-x25519-sweep` |
 | P-256 sign at the ports, first operand read to first result write | at most 60,000 cycles, zero spread | 50,033 cycles (50,246 doorbell to completion), spread 0 over 6 jobs (the keys 1 and n - 1, the nonces 1 and n - 1, 2 random keys) | `test-top-one-engine` (ctime) |
 | AXI request sequence of a P-256 sign over keys | identical | identical | `test-top-one-engine` (ctime) |
@@ -349,8 +424,8 @@ the counts of killed, proved, waived, surviving and unbuilt rows.
 | RSA-3072 CRT sign, start to done | zero spread | 816,500 cycles (one job in CI) | `test-engine-rsa` |
 | RSA KEY_LOAD, public and CRT sign over 64 random keys at 2,048, 3,072 and 4,096 bits | zero spread | 9,000 / 18,700 / 218,000, 15,000 / 38,800 / 816,500 and 24,500 / 67,600 / 1,577,500 cycles, spread 0 over 64 jobs each, 192 signatures checked by Python, on the tree before the multiplier's RAM rows | `test-engine-rsa-long` |
 | RSA-4096 CRT sign, start to done | zero spread | 1,577,500 cycles (one job) | `test-engine-rsa-4096` |
-| RSA public at 2,048, 3,072 and 4,096 bits, start to done | zero spread | 18,700 and 38,800 cycles, spread 0 over 5 and 2 jobs; 67,600 over 3 jobs | `test-engine-rsa`; `test-engine-rsa-4096` for 4,096 bits |
-| RSA KEY_LOAD at 2,048, 3,072 and 4,096 bits, start to done | zero spread | 9,000 and 15,000 cycles, spread 0, five refused keys per size; 24,500 at 4,096 bits | `test-engine-rsa`; `test-engine-rsa-4096` for 4,096 bits |
+| RSA public at 2,048, 3,072 and 4,096 bits, start to done | zero spread | 18,800 and 38,800 cycles, spread 0 over 5 and 2 jobs; 67,600 over 3 jobs | `test-engine-rsa`; `test-engine-rsa-4096` for 4,096 bits |
+| RSA KEY_LOAD at 2,048, 3,072 and 4,096 bits, start to done | zero spread | 9,200 and 15,000 cycles, spread 0, five refused keys per size; 24,500 at 4,096 bits | `test-engine-rsa`; `test-engine-rsa-4096` for 4,096 bits |
 | Multiplier issue interval, independent 256-bit products | 4 cycles | 4.00 | `test-mmul` |
 | Multiplier issue interval, independent 1,024-bit products | 64 cycles | 64.00 | `test-mmul` |
 | Multiplier quotient loop | at most 7 cycles | 7 | `test-mmul` |
@@ -554,6 +629,31 @@ Each line is a failing test, a missed target or a feature not built yet.
   (`formal-qm-progress`, outside CI) reaches the first completion take at
   cycle 19 and has no counterexample within 20 cycles, where no entry is old
   enough for the bound to matter.
+- `msl_opram` grants a RAM port in the cycle of the request, so `rd_req`,
+  `rd_addr` and `rd_mask` reach `rd_gnt` (and the write side `wr_gnt`) with
+  no budget under the half-and-half port split. A grant decided a cycle
+  ahead would close it and changes the multiplier's RAM port as well.
+- `msl_addsub` still has `ram.wr_gnt` to `wb_valid` in one cycle (-352.8 ps),
+  the drain select onto `ram.wr_data` (-1,319.3 ps) and `rst_n` into every
+  synchronous reset (-934.8 ps) in `make time-engine-msl_addsub_syn`. Its
+  register-to-register figure there is -4,600.5 ps, worse than the -2,491.8
+  ps of the carry select it replaced, because the ABC script's `dc2` step
+  folds the new 64-segment prefix carry back into a ripple (a 64-bit prefix
+  tree alone maps to 1,701 ps with `dc2` and 544 ps without). The same
+  script serves `synth-mmul` and `synth`. The unit has not been timed
+  without `dc2`, and the scalar unit and the sequencer were not timed
+  again after their changes.
+- The add/subtract unit registers its abort and drops its work a cycle
+  after the sequencer. A result slot can still reach the RAM in the
+  sequencer's abort cycle, into the aborted job's own context, which is
+  zeroized afterwards.
+- The add/subtract unit's command register added a cycle at the start of
+  each command, so the programs' work grew (P-256 sign 39,622 to 40,466
+  cycles before padding, RSA-3072 public now 26 cycles inside its padded
+  length). RSA-2048 KEY_LOAD and public were lengthened to 9,200 and 18,800
+  cycles. P-521, RSA-4096 and the 64-key sweeps of the engine benches were
+  not run after the change, so the RSA-4096 KEY_LOAD (24,500) and public
+  (67,600) lengths and the P-521 lengths are not measured against it.
 - Timing at 2.5 ns is not met in the unplaced netlists (table above), and
   only `msl_dma` has been placed. `make synth-pke` finished once, on a copy
   of the tree from before this tree's multiplier split and new programs
