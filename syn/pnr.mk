@@ -12,9 +12,22 @@ PNR_LISTS_msl_scalar_syn := $(PNR_ENGINE_LISTS) syn/engine/msl_scalar_syn.sv
 PNR_LISTS_msl_seq_syn := $(PNR_ENGINE_LISTS) syn/engine/msl_seq_syn.sv
 PNR_LISTS_msl_dma := rtl/common.f rtl/host/dma.f
 PNR_LISTS_msl_engine := $(PNR_ENGINE_LISTS)
+PNR_LISTS_msl_entropy := rtl/common.f rtl/host/msl_entropy.sv
+PNR_LISTS_msl_keystore := rtl/common.f rtl/host/msl_keystore.sv
+PNR_LISTS_msl_dispatch := rtl/common.f rtl/host/dispatch.f
+PNR_LISTS_msl_qm := rtl/common.f rtl/host/regs_qm.f
+PNR_LISTS_msl_regs := rtl/common.f rtl/host/regs_qm.f
+PNR_LISTS_msl_regs_qblock := rtl/common.f rtl/host/regs_qm.f
+PNR_LISTS_msl_regs_fnrst := rtl/common.f rtl/host/regs_qm.f
+PNR_ROT_LISTS := rtl/common.f rtl/host/dispatch.f rtl/rot/msl_rot_pkg.sv rtl/rot/msl_rot_word_if.sv \
+                 rtl/rot/msl_rot_window.sv rtl/rot/msl_rot_stage_rd.sv rtl/rot/msl_rot_unload_wr.sv \
+                 rtl/rot/msl_rot_fuse.sv rtl/rot/msl_rot_job_mux.sv rtl/rot/msl_rot_regs.sv
+$(foreach unit,regs window fuse stage_rd unload_wr job_mux,$(eval PNR_LISTS_msl_rot_$(unit) := $(PNR_ROT_LISTS)))
 
+PNR_CORES ?= 4
 PNR_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/engine/config.mk) \
-           WORK_HOME=$(PNR_WORK) DESIGN_NAME=$* PNR_LISTS="$(PNR_LISTS_$*)" CORNERS="$(PNR_CORNERS)"
+           WORK_HOME=$(PNR_WORK) DESIGN_NAME=$* PNR_LISTS="$(PNR_LISTS_$*)" CORNERS="$(PNR_CORNERS)" \
+           NUM_CORES=$(PNR_CORES)
 
 .PHONY: pnr pnr-engine
 pnr:
@@ -41,3 +54,16 @@ pnr-place-%:
 	$(SYN_NICE) $(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/engine/report.tcl) \
 	  > $(PNR_WORK)/$*/timing.txt 2>&1
 	python3 scripts/place_report.py $(PNR_WORK)/$*/timing.txt $*
+
+# Clock tree and global route, timed at both corners on the global route's parasitics by a hook at the
+# end of that step
+pnr-grt-%:
+	@mkdir -p $(PNR_WORK)/$*
+	@rm -f $(PNR_WORK)/$*/grt_row.md $(PNR_WORK)/$*/grt_timing.txt
+	$(SYN_NICE) $(PNR_FLOW) POST_GLOBAL_ROUTE_TCL=$(abspath syn/pnr/report.tcl) \
+	  $(PNR_WORK)/results/asap7/$*/base/5_1_grt.odb > $(PNR_WORK)/$*/grt_flow.log 2>&1 \
+	  || (tail -20 $(PNR_WORK)/$*/grt_flow.log; false)
+	sed -n '/^SECTION design$$/,/^SECTION end$$/p' $(PNR_WORK)/logs/asap7/$*/base/5_1_grt.log \
+	  > $(PNR_WORK)/$*/grt_timing.txt
+	python3 scripts/pnr_report.py $(PNR_WORK) $* "$(PNR_CORNERS)" grt > $(PNR_WORK)/$*/grt_row.md; \
+	  status=$$?; cat $(PNR_WORK)/$*/grt_row.md; exit $$status

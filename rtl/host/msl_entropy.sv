@@ -26,14 +26,17 @@ module msl_entropy
   logic [PTR_BITS-1:0] wr_ptr;
   logic [CNT_BITS-1:0] count;
   logic                running;
+  logic                tamper_in;
   logic                tamper_seen;
   logic                flush;
   logic                push;
   logic                pop;
 
-  // The buffer is emptied and cleared in the first cycle tamper is seen high. Words arriving
-  // while tamper stays high are buffered again, because inline-key jobs still run.
-  assign flush = tamper && !tamper_seen;
+  // The buffer is emptied and cleared in the cycle after tamper is first high. Tamper is
+  // registered first because every port of a unit gets half the period, so no path may run
+  // from it to entropy_ready or out.valid. Words arriving while tamper stays high are buffered
+  // again, because inline-key jobs still run.
+  assign flush = tamper_in && !tamper_seen;
   assign entropy_ready = running && !flush && (count != CNT_BITS'(DEPTH));
   assign out.valid = running && !flush && (count != '0);
   assign out.data = words[rd_ptr];
@@ -44,13 +47,15 @@ module msl_entropy
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       running <= 1'b0;
+      tamper_in <= 1'b0;
       tamper_seen <= 1'b0;
       rd_ptr <= '0;
       wr_ptr <= '0;
       count <= '0;
     end else begin
       running <= 1'b1;
-      tamper_seen <= tamper;
+      tamper_in <= tamper;
+      tamper_seen <= tamper_in;
       if (flush) begin
         rd_ptr <= '0;
         wr_ptr <= '0;

@@ -136,7 +136,7 @@ module tb_entropy;
       verdict("entropy_random", errors == errors_at_start, "order or loss");
     end
 
-    // Tamper empties and clears the buffer, and it fills again while tamper stays high
+    // Tamper, registered, empties and clears the buffer a cycle later, and it fills again while tamper stays high
     begin
       int errors_at_start = errors;
       source_pct = 100;
@@ -144,9 +144,10 @@ module tb_entropy;
       tick(40);
       @(negedge clk);
       tamper = 1'b1;
+      @(negedge clk);
       #1;
-      if (out.valid) fail("out.valid high in the tamper cycle");
-      if (entropy_valid && entropy_ready) fail("word taken in the tamper cycle");
+      if (out.valid) fail("out.valid high in the cycle after tamper");
+      if (entropy_valid && entropy_ready) fail("word taken in the cycle after tamper");
       @(negedge clk);
       #1;
       if (!storage_clear()) fail("storage not cleared by tamper");
