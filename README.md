@@ -506,28 +506,71 @@ completion.
 
 ### Synthesis and placement
 
-`make pnr` takes each unit of `PNR_UNITS` (by default `msl_opram`,
-`msl_scalar` in the command shell `syn/engine/msl_scalar_syn.sv`, and
-`msl_dma`) one at a time through the stock flow on ASAP7 to routing, from
-`syn/engine/config.mk` and `syn/engine/constraint.sdc`, at a 2.5 ns clock
-with separate minimum and maximum delays on every port, and times it at the
-WC and BC corners with extracted parasitics (`syn/pnr/report.tcl`).
-`scripts/pnr_report.py` then gives a table row per unit and fails when a
-report or a section of it is missing, when a net is unrouted, on a router
-DRC violation, or on negative setup or hold slack at either corner. No unit
-has finished that flow on this tree, so the script has not yet read a routed
-unit. A first run of `msl_opram` stopped in clock-tree synthesis on hold
-repair (1,312 endpoints, worst -246 ps at BC), because the minimum input
-delay of 2 % of the period was below the clock tree's insertion delay that
-the flops behind a unit's inputs also see. The minimum input delay is now 12 %
-(300 ps). With it the rerun passed clock-tree synthesis and global routing.
-Its detailed routing was resumed from the global route on this tree and was
-stopped by the out-of-memory killer at 30 % of the first pass (11.0 GB peak,
-2,476 violations open), while the unit benches of other work shared the
-machine, so no unit has been routed yet. `msl_seq` in its flat shell
-(`syn/engine/msl_seq_syn.sv`) synthesizes to 66,817 cells in the flow, most
-of them the microcode ROM mapped to logic, which is above the size the flow
-places on this machine, so it is not in the default list.
+Every unit is constrained by one SDC (`syn/engine/constraint.sdc`) at a
+2.5 ns clock with separate minimum and maximum delays on every port. The
+port split is in `doc/timing.rst`: half the period on each side of every
+connection between units and at the top-level ports, and 20 % for the driver
+and 80 % for the receiver on the reset, the reset bus and the queue
+configuration, which come straight from flops. A path from an input port to
+an output port of a unit therefore has no budget, and the units are written
+to have none.
+
+`make pnr-grt-<unit>` takes one unit through the stock flow on ASAP7 from
+`syn/engine/config.mk` (synthesis, floorplan, macro placement, placement,
+clock-tree synthesis and global routing, each with the flow's repair) and
+times it at the end of global routing on the global route's parasitics at WC
+(setup) and BC (hold). `make pnr` takes each unit of `PNR_UNITS` on to
+detailed routing and times it with extracted parasitics
+(`syn/pnr/report.tcl`). `scripts/pnr_report.py` gives the table row and
+fails on a missing report, section or stage log, an unparsed line, an
+unrouted net, a router DRC violation, or negative setup or hold slack at
+either corner.
+
+| unit | cells (synthesis) | flops | macros | stage of the figure | worst setup, WC, ps | worst hold, BC, ps | peak memory | make target |
+|---|---|---|---|---|---|---|---|---|
+| `msl_entropy` | 13,708 | 2,072 | none | global route | +270.8 | +58.6 | 0.7 GB | `pnr-grt-msl_entropy` |
+| `msl_dma` | 55,634 | 7,084 | none | global route | +76.8 | +44.3 | 1.7 GB | `pnr-unit-msl_dma`, timed after global routing by hand (see below) |
+| `msl_keystore` | 38,745 | 4,048 | 16 `fakeram7_256x256` | clock tree, global route stopped unfinished | -856.8 (20 endpoints, all port to port) | +0.0 (after 7,065 hold buffers) | 2.6 GB | `pnr-grt-msl_keystore` |
+
+- `msl_dma` ran through `make pnr-unit-msl_dma` with the SDC before the
+  reset input joined the registered interfaces. Its global route was then
+  timed by hand at both corners with the present SDC and propagated clocks,
+  with `estimate_parasitics -global_routing` on the flow's global route
+  database. Its detailed route needs about 16.7 GB: a first run was killed
+  at 90 % of the first pass of the detailed router (10,021 violations open)
+  while other builds shared the machine. DMA_ROUTE
+- `msl_entropy` passes after its tamper input was registered ahead of the
+  flush, which had run from an input port to an output port.
+- The other units (`msl_regs`, `msl_qm`, `msl_dispatch`, the root-of-trust
+  front end, `msl_opram`, `msl_scalar`, `msl_seq`, the add/subtract and
+  multiplier modules) have not been taken through this flow on this tree.
+  Their lists are in `syn/pnr.mk`.
+
+The engine modules beside the multiplier are timed by `make time-engine`
+(Yosys and ABC, a coarse placement, `repair_design`, and the unit SDC), with
+the figures in the known issues. The multiplier modules are timed unplaced
+by `make synth-mmul`, with module ports on the unit budgets, so a module
+whose first stage starts at a port or whose last stage ends at one misses
+alone. The register shells (`_syn`) are the figures to use. Slack in ps, ASAP7
+RVT slow corner, cells in parentheses:
+
+| module | worst slack | note |
+|---|---|---|
+| `msl_mmul_quot_syn` (quotient path in its register shell) | +237 (39,446) | stage 1 +312, digit products of stage 2 +264 and of the a·c multiplier +237, stage 3 +552 into the lane register |
+| `msl_mmul_lane_syn` (a lane behind its input registers) | +279 (36,667) | digit products the longest stage; +7 with the mapped multiply |
+| `msl_mmul_head_syn` | +86 (6,628) | the candidate adders; the quotient selects no longer limit |
+| `msl_mmul_lane` alone | -1,118 (36,454) | from its input ports (half-period budget), +1,679 register to register |
+| `msl_mmul_quot` alone | -633 (18,427) | at its output port, +296 register to register |
+| `msl_mmul_low` | -558 (17,447) | at its output port, +448 register to register |
+| `msl_mmul_prep` | -28,237 (27,716) | from its inputs, +226 register to register |
+| `msl_mmul_acc` | -15,526 (43,257) | an unbuffered bank-select decode |
+| `msl_mmul_resolve` | -7,257 (32,113) | unbuffered fanout (9.4 ns of the 9.7 ns path in cells over 200 ps) |
+| `msl_mmul_rows` | +348 (2,240) | from its inputs, +1,313 register to register |
+| `msl_mmul_copy` | -1,924 (1,785) | from its inputs, +632 register to register |
+| `msl_mmul_drain` | -8,246 (5,051) | an unbuffered net that selects a whole 512-bit row |
+| `msl_mmul_store` | -15,343 (23,357) | from its inputs, -203 register to register (the copy parity bit and its inverse, 513 loads each, 1.9 ns of 2.7 ns) |
+| `msl_mmul_issue` | -11,635 (19,524) | -6,026 register to register (the address valid bit, 2,050 loads, 6.5 ns of the 8.5 ns path) |
+| `msl_mmul_slots` | -5,549 (28,497) | -3,684 register to register (five unbuffered nets of 33 to 251 loads, 4.6 ns of 6.2 ns) |
 
 #### Unplaced netlists
 
@@ -552,30 +595,10 @@ rather than logic depth. All figures are ASAP7 RVT at the slow corner with a
 | `msl_engine` whole | 1,166,304 | 98,620 | 42 `fakeregfile_128x64` | -1,063,765 (unplaced) | `synth-engine` |
 | `msl_pke` whole, four engines, on the tree before this one's multiplier split and new programs | 4,941,853 | 434,904 | 168 `fakeregfile_128x64`, 16 `fakeram7_256x256` | not timed (static timing took 11.5 GB in its first 3 minutes and was stopped on the shared machine) | `synth-pke` (8,350 s, 6.7 GB) |
 | `msl_pke_rot` whole, one engine, on the tree before the multiplier's RAM rows and the RSA key load | 1,293,279 | 117,107 | 46 `fakeregfile_128x64`, 16 `fakeram7_256x256` | -915,196 (unplaced; an unbuffered multiplier copy-to-store net) | `synth-rot` (3,342 s, 6.6 GB) |
-| `msl_dma` placed, with the flow's repair | 38,792 | 6,746 | none | 0 (met, worst path 516 ps slack) | `pnr-engine PNR_DESIGN=msl_dma` on an earlier tree (now `pnr-place-msl_dma`) |
 
-The unit rows above were synthesized on the previous tree, before this
-tree's multiplier split and new programs.
-
-Multiplier modules alone (`synth-mmul` on this tree, unplaced, worst slack
-in ps, cells in parentheses):
-
-| module | worst slack | note |
-|---|---|---|
-| `msl_mmul_quot_syn` (quotient path in its register shell) | -51 (33,166) | stage 1 +114, stage 3 +315 into the lane register, the digit products of stage 2 and of the a·c multiplier -6 and -51 |
-| `msl_mmul_quot` alone | -170 (15,346) | at its output port, +146 register to register |
-| `msl_mmul_low` | +5 (14,302) | |
-| `msl_mmul_prep` | -28,001 | from its inputs, +157 register to register |
-| `msl_mmul_head_syn` | -444 (6,557) | two unbuffered cells driving the radix-4 quotient's selects |
-| `msl_mmul_lane` | -314 (29,830) | |
-| `msl_mmul_acc` | -15,526 (43,257) | an unbuffered bank-select decode |
-| `msl_mmul_resolve` | -7,257 (32,113) | |
-| `msl_mmul_rows` | met (2,240) | |
-| `msl_mmul_copy` | -424 (1,785) | |
-| `msl_mmul_drain` | -8,246 (5,051) | an unbuffered net that selects a whole 512-bit row |
-| `msl_mmul_store` | -14,593 (23,357) | from its inputs, -203 register to register |
-| `msl_mmul_issue` | -10,885 (19,524) | -6,026 register to register through the unbuffered slot pick |
-| `msl_mmul_slots` | -4,552 (28,497) | -3,684 register to register |
+The unit rows above were synthesized on an earlier tree, before the
+multiplier split and with the port budgets of 20 % that the half-and-half
+split replaced, so they are kept only for their cell counts.
 
 ## Known issues
 
