@@ -341,8 +341,9 @@ the README's known issues.
        multiplier, products packed to eight terms, prefix adds. The loop
        stays at 7 cycles
      - ``make synth-mmul`` (``msl_mmul_quot_syn``, unplaced), which on this
-       tree misses by 6 ps in the stage-2 digit products and by 51 ps in the
-       a·c multiplier, a known issue. ``test-mmul`` cases
+       tree meets with the digit products written as partial-product rows, a
+       carry-save tree and a prefix add (+264 ps in stage 2, +237 ps in the
+       a·c multiplier). ``test-mmul`` cases
        ``mmul-figure-quotient-loop-256`` and ``-1024`` (against 7 cycles)
    * - M10
      - The first beat writing an accumulator row meets the next beat's read
@@ -636,9 +637,11 @@ first cycle after ``flr_done``.
      - Not tested for a falling enable that waits. ``test-qm`` cases
        ``qm_cpl_held_behind_reset`` and ``qm_cpl_reset_waits`` cover the
        same hold for FLRs that wait, and ``qm_flr_and_disable_set`` a disable
-       served in a set. A rising enable while the function waits, the late
-       completion after a disable set and tamper during a disable set are
-       not tested
+       served in a set. ``test-top`` cases ``meet_enable_rise`` (the enable
+       rising while the disable waits and while it is in service),
+       ``meet_disable_cpl`` (a completion begun before the disable) and
+       ``meet_disable_tamper``. A completion kept over a disable and then met
+       by an FLR is not reached
    * - F7
      - PF FLR and a falling enable of VF 5 in one cycle: the table kept VF
        5's registers and slots, the PF FLR text resets them
@@ -665,5 +668,69 @@ first cycle after ``flr_done``.
        set that holds its target, in the program and in the slot write) and
        ``test-keystore`` case ``key_sets`` (a KEY_LOAD whose target meets the
        FLR part of a set ends KEY_REVOKED, one whose target is only disabled
-       runs on). The timing against ``flr_done`` and a reservation made during
-       the set are not tested
+       runs on). ``test-top`` case ``meet_key_load`` checks the slot state, the
+       status and ``flr_done`` in order, and fails: a new KEY_LOAD of the slot
+       that reads empty ends KEY_ACCESS while the cancelled load still runs
+       (a known issue)
+
+Landed design
+-------------
+
+A later review of the landed design, and the unit proofs and meet tests
+run against it, found the faults below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C5
+     - Every unit had 20 % of the period on each port, so a path
+       combinational on both sides of a unit boundary could take 160 % of
+       the period in the assembled block while both units met their own
+       constraints
+     - high
+     - Half and half on every connection, 20 % for the driver of the reset,
+       the reset bus and the queue configuration, which come from flops
+       (``doc/timing.rst``). Port-to-port paths removed from the memory
+       master, the entropy buffer, the add/subtract and scalar units
+     - ``make pnr-grt-msl_entropy``, the global route of ``make
+       pnr-unit-msl_dma``, ``make time-engine``. The key store, the operand
+       RAM and the queue manager still have port-to-port paths (known issues)
+   * - C6
+     - The 16 by 16 digit products of the quotient path and the a·c
+       multiplier missed 2.5 ns, and the form that met timing was set aside
+       for simulation speed
+     - medium
+     - The rows, carry-save tree and prefix add form ships in every digit
+       product (``msl_mmul_digit``)
+     - ``make synth-mmul`` (quotient shell +237 ps, lane shell +279 ps)
+   * - C7
+     - The elaboration report parsed and sliced the netlist, and the mutant
+       script held its own equivalence wrappers
+     - low
+     - Elaboration on Yosys' own ``hierarchy``, ``proc`` and ``check
+       -assert -nolatches`` per unit top. The mutant script is not yet cut
+     - ``make elab`` fails on a planted latch, loop, undriven and doubly
+       driven net (scratch copies)
+   * - K1
+     - A PF that times a zeroize command to the end of a slot's sweep keeps
+       the slot marked, and the key store acknowledged a reset set only when
+       no slot was marked, so no function of the set got ``flr_done``
+     - high
+     - A set is acknowledged once each slot of the set has been swept
+     - ``formal-keystore-ack`` (failed at cycle 30 before the fix),
+       ``test-keystore`` case ``keystore_set_commands``
+   * - K2
+     - A completion write begun before a falling ``func_enable`` went out
+       with zero strobes after the set's first cycle and was never written
+       again, though its CQ slot was taken, so the ring kept a hole
+     - high
+     - The memory master zeroes a completion's strobes for an FLR only. The
+       specification's table states the outcome
+     - ``test-top`` case ``meet_disable_cpl``
+
