@@ -1,6 +1,6 @@
 rtl/host/msl_dma_pkg.sv
 rtl/host/msl_dma_split.sv
-rtl/host/msl_dma_req_hold.sv
+rtl/host/msl_dma_req_arb.sv
 rtl/host/msl_dma_rd_track.sv
 rtl/host/msl_dma_rd_align.sv
 rtl/host/msl_dma_rd_out.sv

@@ -63,60 +63,44 @@ module msl_dma_rd
   logic         [NUM_PORTS-1:0] held_raw;
   logic         [NUM_PORTS-1:0] eligible;
   logic         [NUM_PORTS-1:0] discard;
-  logic         [NUM_PORTS-1:0] grant;
-  logic                         last_grant;
   logic         [  NUM_IDS-1:0] id_full;
   logic                         split_ready;
   logic                         accept;
   logic                         accept_port;
   logic                         accept_keep;
 
-  msl_dma_req_hold u_hold (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req_valid (req_valid),
-      .req_ready (req_ready),
-      .req_addr  (req_addr),
-      .req_bytes (req_bytes),
-      .req_func  (req_func),
-      .req_id    (req_id),
-      .req_raw   (req_raw),
-      .held      (held),
-      .held_addr (held_addr),
-      .held_bytes(held_bytes),
-      .held_func (held_func),
-      .held_id   (held_id),
-      .held_raw  (held_raw)
-  );
-
-  // Ready depends on flops and the reset bus only. The bus comes straight
-  // from flops in the register block, and the requests are taken from their
-  // copies, so no client input reaches ready in the same cycle.
+  // A request of a function in reset is taken and dropped, even while its ID
+  // is full. The reset bus comes straight from flops in the register block.
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       discard[port]  = func_hit(kill_funcs, held_func[port]);
       eligible[port] = held[port] && (discard[port] || !id_full[held_id[port]]);
     end
-    grant = '0;
-    if (eligible[PORT_QM] && (!eligible[PORT_DISPATCH] || (last_grant == PORT_DISPATCH))) begin
-      grant[PORT_QM] = 1'b1;
-    end else if (eligible[PORT_DISPATCH]) begin
-      grant[PORT_DISPATCH] = 1'b1;
-    end
-    req_ready = split_ready ? grant : '0;
   end
 
-  assign accept = (req_valid & req_ready) != '0;
-  assign accept_port = grant[PORT_DISPATCH];
+  msl_dma_req_arb u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_valid  (req_valid),
+      .req_ready  (req_ready),
+      .req_addr   (req_addr),
+      .req_bytes  (req_bytes),
+      .req_func   (req_func),
+      .req_id     (req_id),
+      .req_raw    (req_raw),
+      .held       (held),
+      .held_addr  (held_addr),
+      .held_bytes (held_bytes),
+      .held_func  (held_func),
+      .held_id    (held_id),
+      .held_raw   (held_raw),
+      .eligible   (eligible),
+      .path_ready (split_ready),
+      .accept     (accept),
+      .accept_port(accept_port)
+  );
+
   assign accept_keep = accept && !discard[accept_port];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      last_grant <= PORT_DISPATCH;
-    end else if (accept) begin
-      last_grant <= accept_port;
-    end
-  end
 
   // REQUEST QUEUES
   layout_t                 accept_layout;

@@ -73,59 +73,43 @@ module msl_dma_wr
   func_t                        held_func   [NUM_PORTS];
   axi_id_t                      held_id     [NUM_PORTS];
   logic         [NUM_PORTS-1:0] held_raw;
-  logic                         qm_eligible;
-  logic         [NUM_PORTS-1:0] grant;
-  logic                         last_grant;
+  logic         [NUM_PORTS-1:0] eligible;
   logic                         split_ready;
   logic                         accept;
   logic                         accept_port;
   logic                         accept_keep;
 
-  msl_dma_req_hold u_hold (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req_valid (req_valid),
-      .req_ready (req_ready),
-      .req_addr  (req_addr),
-      .req_bytes (req_bytes),
-      .req_func  (req_func),
-      .req_id    (req_id),
-      .req_raw   (req_raw),
-      .held      (held),
-      .held_addr (held_addr),
-      .held_bytes(held_bytes),
-      .held_func (held_func),
-      .held_id   (held_id),
-      .held_raw  (held_raw)
-  );
-
   // A completion write of a reset function is held, and the queue manager
   // withdraws it on an FLR. A result write of a reset function is taken and
   // goes out with zero strobes, because the unloader sends the words of every
-  // request it has presented. Ready depends on flops and the reset bus only,
-  // and the bus comes straight from flops in the register block.
-  always_comb begin
-    qm_eligible = held[PORT_QM] && !func_hit(kill_funcs, held_func[PORT_QM]);
-    grant = '0;
-    if (qm_eligible && (!held[PORT_DISPATCH] || (last_grant == PORT_DISPATCH))) begin
-      grant[PORT_QM] = 1'b1;
-    end else if (held[PORT_DISPATCH]) begin
-      grant[PORT_DISPATCH] = 1'b1;
-    end
-    req_ready = split_ready ? grant : '0;
-  end
+  // request it has presented. The reset bus comes straight from flops in the
+  // register block.
+  assign eligible[PORT_QM] = held[PORT_QM] && !func_hit(kill_funcs, held_func[PORT_QM]);
+  assign eligible[PORT_DISPATCH] = held[PORT_DISPATCH];
 
-  assign accept = (req_valid & req_ready) != '0;
-  assign accept_port = grant[PORT_DISPATCH];
+  msl_dma_req_arb u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_valid  (req_valid),
+      .req_ready  (req_ready),
+      .req_addr   (req_addr),
+      .req_bytes  (req_bytes),
+      .req_func   (req_func),
+      .req_id     (req_id),
+      .req_raw    (req_raw),
+      .held       (held),
+      .held_addr  (held_addr),
+      .held_bytes (held_bytes),
+      .held_func  (held_func),
+      .held_id    (held_id),
+      .held_raw   (held_raw),
+      .eligible   (eligible),
+      .path_ready (split_ready),
+      .accept     (accept),
+      .accept_port(accept_port)
+  );
+
   assign accept_keep = accept;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      last_grant <= PORT_DISPATCH;
-    end else if (accept) begin
-      last_grant <= accept_port;
-    end
-  end
 
   // BURSTS
   split_tag_t accept_tag;

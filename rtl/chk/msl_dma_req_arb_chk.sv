@@ -1,17 +1,17 @@
-// Client request rules of msl_dma_rd
-module msl_dma_rd_chk
+// Client request rules of one path of msl_dma
+module msl_dma_req_arb_chk
   import msl_pkg::*;
   import msl_dma_pkg::*;
 (
     input logic                         clk,
     input logic                         rst_n,
     input logic         [NUM_PORTS-1:0] req_valid,
+    input logic         [NUM_PORTS-1:0] req_ready,
     input addr_t                        req_addr [NUM_PORTS],
     input field_bytes_t                 req_bytes[NUM_PORTS],
-    input logic         [NUM_PORTS-1:0] req_raw,
-    input logic         [NUM_PORTS-1:0] req_ready,
     input func_t                        req_func [NUM_PORTS],
-    input axi_id_t                      req_id   [NUM_PORTS]
+    input axi_id_t                      req_id   [NUM_PORTS],
+    input logic         [NUM_PORTS-1:0] req_raw
 );
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
@@ -50,4 +50,4 @@ module msl_dma_rd_chk
 
 endmodule
 
-bind msl_dma_rd msl_dma_rd_chk u_msl_dma_rd_chk (.*);
+bind msl_dma_req_arb msl_dma_req_arb_chk u_msl_dma_req_arb_chk (.*);
