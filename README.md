@@ -225,7 +225,9 @@ pass.
   4 KiB, one ID per job, big-endian fields of 1 to 512 bytes at any byte
   address, error reporting per word, void and busy IDs for early ends, and
   function reset with zero-strobe beats and a B response for every accepted
-  write.
+  write. A completion write already begun keeps its data through a falling
+  enable and is zeroed by an FLR only. Client requests are taken from
+  registered copies, so no ready output depends on a request input.
 - Dispatcher: decode of every opcode with the specified check order, a pair
   supported exactly when the microcode ROM holds its program, staging of
   every opcode's fields into the EC and RSA context maps, X25519 byte order
