@@ -676,9 +676,12 @@ Each line is a failing test, a missed target or a feature not built yet.
   each command, so the programs' work grew (P-256 sign 39,622 to 40,466
   cycles before padding, RSA-3072 public now 26 cycles inside its padded
   length). RSA-2048 KEY_LOAD and public were lengthened to 9,200 and 18,800
-  cycles. P-521, RSA-4096 and the 64-key sweeps of the engine benches were
-  not run after the change, so the RSA-4096 KEY_LOAD (24,500) and public
-  (67,600) lengths and the P-521 lengths are not measured against it.
+  cycles. After the change `test-engine-rsa-4096` passes (key load, public
+  jobs, refused keys and one CRT sign, each within its padded length), and
+  the P-521 programs pass one random key each with the short edge set (the
+  engine bench with `+sizes=p521 +edge_sizes=p256`, 182 CPU-seconds). The
+  64-key sweeps of the engine benches and the P-521 edge set were not run
+  after it.
 - Timing at 2.5 ns is not met in the unplaced netlists (table above), and
   only `msl_dma` has been placed. `make synth-pke` finished once, on a copy
   of the tree from before this tree's multiplier split and new programs
