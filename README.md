@@ -304,7 +304,8 @@ one-line faults drawn with `shuf`, half in control logic. The table holds 31
 rows. The first draw had 30. Row 16 did not build and is back as row 33
 with its original fault on the same statement, where it still does not
 build. Row 5 went with its line in the staging rewrite and row 32 was drawn
-in its place. Row 5 was killed in every recorded run and is not back. Row
+in its place. Rows 2 and 30 went with their lines when the add/subtract
+front end was rewritten, and rows 34 and 35 were drawn in their place. Row 5 was killed in every recorded run and is not back. Row
 12 keeps its fault (the test turned from == to !=) on the line that now
 does the job of its old one, and rows 3, 7, 17 and 32 follow their
 statements where edits moved them. The table's header gives this history.
@@ -357,7 +358,30 @@ Verilator counts a line point for each block of statements and each
 several benches, instances or parameter sets is one point, reached if any
 run reached it.
 
-COVERAGE_TABLE
+### Measured coverage
+
+Measured by `make coverage-report` in the clean-clone CI run of this tree
+(`.ci/run`), over the files of the tests above. Line and branch points are
+from the unit and root-of-trust benches only.
+
+| unit | line points | branch points | return arms set aside |
+|---|---|---|---|
+| `rtl/host` | 96.7 % (550 of 569) | 96.6 % (797 of 825) | 28 |
+| `rtl/engine` | 98.0 % (445 of 454) | 98.5 % (863 of 876) | 14 |
+| `rtl/rot` | 92.0 % (81 of 88) | 92.3 % (168 of 182) | 0 |
+| `rtl/lib` | 100.0 % (9 of 9) | 100.0 % (18 of 18) | 0 |
+| `rtl/top` | no points | no points | 0 |
+| `msl_pke` build, every file of its list | 97.3 % (1,004 of 1,032) | 97.6 % (1,678 of 1,719) | 42 |
+| `msl_pke_rot` build, every file of its list | 96.6 % (799 of 827) | 96.7 % (1,429 of 1,478) | 33 |
+
+`rtl/top` is not held to the threshold: `msl_pke` holds instances and one
+continuous assignment, and Verilator counts no point in it. Modules under
+90 % on their own are `msl_mmul_csa` (two functions that only size a
+parameter) and the type classes `msl_mmul_beat` and `msl_mmul_slot`, whose
+points cannot be reached in simulation and are counted as missed, and
+`msl_dispatch_decode`, `msl_rot_unload_wr`, `msl_qm_cpl` and `msl_dma_split`,
+whose missed arms (in `build/cov/missed.txt`) have not been examined one by
+one.
 
 ### Exclusions
 
@@ -387,7 +411,7 @@ checkers, so every build that takes `--coverage-user` counts them.
 | every opcode with every size, every status | covergroup `job_end_cg` in `msl_dispatch_chk`, sampled at each job end: 8 opcodes, 7 sizes, their 56 pairs, 15 statuses, and the 26 pairs with a program ending SUCCESS | 112 bins | 111 |
 | queue states and the phase wrap | `msl_qm_chk`: CQ phase wrap to 0 and back to 1, a completion written with phase 0, a queue with work held by its own cap, by its function's cap and by CQ space, stopped by a descriptor error and by a completion-write error, dropped by a reset, ring restarted, idle, descriptor read error | 12 | 12 |
 | each DMA error on each channel | `msl_dma_chk`: SLVERR and DECERR on descriptor reads, operand reads, completion writes and result writes, and the error flag delivered to each of the four clients | 12 | 11 |
-| every kind of reset meeting every job stage | `msl_dispatch_chk`: FLR, falling enable, PF FLR, tamper rise and block reset, each in the first cycle of the reset, against a job of a hit function in decode, the dispatcher queue, staging, a staged context, a running context and the end register | 30 | 21 |
+| every kind of reset meeting every job stage | `msl_dispatch_chk`: FLR, falling enable, PF FLR, tamper rise and block reset, each in the first cycle of the reset, against a job of a hit function in decode, the dispatcher queue, staging, a staged context, a running context and the end register | 30 | 20 |
 | the multiplier's accumulator bypass | `msl_mmul_chk` (`accumulator_bypass_taken`, and four more on the streamed start, the copy and the scrub) | 5 | 5 |
 | scoreboard stalls of each unit | `msl_seq_chk`: read-after-write, write-after-read and write-after-write stalls of the multiplier, add/subtract and scalar commands, and stalls on a busy tag and a pending flag | 11 | 9 |
 
