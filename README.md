@@ -562,9 +562,12 @@ either corner.
   reset input joined the registered interfaces. Its global route was then
   timed by hand at both corners with the present SDC and propagated clocks,
   with `estimate_parasitics -global_routing` on the flow's global route
-  database. Its detailed route needs about 16.7 GB: a first run was killed
-  at 90 % of the first pass of the detailed router (10,021 violations open)
-  while other builds shared the machine. DMA_ROUTE
+  database. Its detailed route did not finish. A first run was killed at
+  90 % of the first pass of the detailed router (16.7 GB, 10,021 violations
+  open), and a run resumed from the global route was killed in the fourth
+  pass (19.0 GB peak, 1,381 violations open, falling from pass to pass),
+  each time while other builds shared the machine. The detailed router on
+  this unit needs the machine to itself.
 - `msl_entropy` passes after its tamper input was registered ahead of the
   flush, which had run from an input port to an output port.
 - The other units (`msl_regs`, `msl_qm`, `msl_dispatch`, the root-of-trust
