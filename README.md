@@ -433,20 +433,20 @@ each with its reason there.
 | P-384 sign, verify, key generation and ECDH over 64 random keys and the edge values | zero spread | 260,000, 200,000, 190,000 and 190,000 cycles, spread 0 over 73, 142, 72 and 76 jobs, on the tree before the multiplier's RAM rows | `test-engine-ec-sweep ENGINE_EC_SWEEP_SIZES=p384` |
 | X25519, start to done, one engine | zero spread | 115,000 cycles, spread 0 over 13 jobs (end of work 111,638) | `test-engine-x25519` |
 | X25519 over 64 random keys and the edge values | zero spread | 115,000 cycles, spread 0 over 103 jobs | `test-engine-x25519-sweep` |
-| P-256 sign at the ports, first operand read to first result write | at most 60,000 cycles, zero spread | 50,033 cycles (50,246 doorbell to completion), spread 0 over 6 jobs (the keys 1 and n - 1, the nonces 1 and n - 1, 2 random keys) | `test-top-one-engine` (ctime) |
+| P-256 sign at the ports, first operand read to first result write | at most 60,000 cycles, zero spread | 50,035 cycles (50,251 doorbell to completion), spread 0 over 6 jobs (the keys 1 and n - 1, the nonces 1 and n - 1, 2 random keys) | `test-top-one-engine` (ctime) |
 | AXI request sequence of a P-256 sign over keys | identical | identical | `test-top-one-engine` (ctime) |
 | Control and handshakes of two engines signing different keys | equal every cycle | equal over 3 pairs (the short set); 6 pairs (random keys, d = 1, n - 1, n - 2, all-ones and all-zero entropy) in `test-ct-pair-full` on an earlier tree | `test-ct-pair` |
 | P-256 sign, root-of-trust build, dispatch to done | same as the DPU build | 50,000 cycles, spread 0 over 9 runs | `test-rot` |
 | Four engines over one, P-256 signs from 16 queues on 4 functions | at least 3.6 | 4.000: 80.00 and 20.00 signs per million cycles over completions 3 to 7 (12 signs on four engines, 8 on one), engines busy 1.000 and 0.999 of the window, every signature checked | `test-top-scaling` |
 | Jobs per million cycles with model engines of 6,600 cycles, 4 and 1 engines | none | 603 and 151 (ratio 3.99) | `test-dispatch`, `test-dispatch-one-engine` |
-| `flr_done` after `flr_req`, all 63 VFs reset in one cycle with jobs in staging, run, unload, completion write and descriptor read, memory slow behind every unit, PF jobs completing | within 2,000 cycles | 712 cycles, longest set 711 | `test-top` (flr_all_vfs) |
-| `flr_done` after `flr_req`, FLRs staggered by 1, 10 and 100 cycles, a repeated FLR, FLR beside a falling enable, a PF FLR behind a VF set, FLR and tamper in one cycle | within 2,000 cycles | 550 worst when staggered, 1,014 for the PF FLR behind a VF set (longest set 831) | `test-top` (flr_stagger, flr_meet) |
+| `flr_done` after `flr_req`, all 63 VFs reset in one cycle with jobs in staging, run, unload, completion write and descriptor read, memory slow behind every unit, PF jobs completing | within 2,000 cycles | 708 cycles, longest set 707 | `test-top` (flr_all_vfs) |
+| `flr_done` after `flr_req`, FLRs staggered by 1, 10 and 100 cycles, a repeated FLR, FLR beside a falling enable, a PF FLR behind a VF set, FLR and tamper in one cycle | within 2,000 cycles | 553 worst when staggered, 1,012 for the PF FLR behind a VF set (longest set 832) | `test-top` (flr_stagger, flr_meet) |
 | `flr_done` after `flr_req`, each kind of reset alone in mid-traffic, then a register access or a doorbell in the first cycle after it | within 2,000 cycles | FLR 716 to 718, PF FLR 712 to 713 | `test-top` (reset_alone) |
 | `flr_done` after `flr_req`, FLR and tamper at every stage of a job | within 2,000 cycles | 801 cycles worst over 19 stages (two functions at once, slow memory behind every unit), 224 CPU-seconds; `tamper_stages` passes (75 CPU-seconds) | `test-top-long` (flr_stages, tamper_stages) |
 | Dispatcher acknowledgement of a reset set: functions 3 and 5 with jobs running and staged on two engines and queued; a PF FLR with every engine running, the other contexts staged or staging, one unload and two queued jobs, voided reads and write data held 600 cycles by the memory | at most 1,000 cycles | 134; 741 | `test-dispatch` |
 | Dispatcher acknowledgement of one function, worst over running, staged and queued jobs; unloading with write data held 1,000 cycles | at most 1,000 cycles | 389; 1,142 | `test-dispatch` |
 | RSA-2048 CRT sign, start to done, one engine | at most 200,000 cycles, zero spread | 196,500 cycles, spread 0 over 8 jobs | `test-engine-rsa` |
-| RSA-2048 CRT sign at the ports, key from a slot loaded by RSA KEY_LOAD | zero spread, identical AXI request sequences | 196,553 cycles first operand read to first result write, 196,824 doorbell to completion, spread 0 over 2 jobs, one AXI request sequence | `test-top-one-engine` (ct_rsa_sign) |
+| RSA-2048 CRT sign at the ports, key from a slot loaded by RSA KEY_LOAD | zero spread, identical AXI request sequences | 196,554 cycles first operand read to first result write, 196,828 doorbell to completion, spread 0 over 2 jobs, one AXI request sequence | `test-top-one-engine` (ct_rsa_sign) |
 | RSA-3072 CRT sign, start to done | zero spread | 816,500 cycles (one job in CI) | `test-engine-rsa` |
 | RSA KEY_LOAD, public and CRT sign over 64 random keys at 2,048, 3,072 and 4,096 bits | zero spread | 9,000 / 18,700 / 218,000, 15,000 / 38,800 / 816,500 and 24,500 / 67,600 / 1,577,500 cycles, spread 0 over 64 jobs each, 192 signatures checked by Python, on the tree before the multiplier's RAM rows | `test-engine-rsa-long` |
 | RSA-4096 CRT sign, start to done | zero spread | 1,577,500 cycles (one job) | `test-engine-rsa-4096` |
@@ -469,8 +469,7 @@ each with its reason there.
 | Key store acknowledgement of an FLR set while the PF zeroizes another slot and the set's own slot as each sweep ends | at most 512 cycles | 57 | `test-keystore` |
 | READY after reset | at most 1,024 cycles | 399, counted from the previous reset release (about 9 cycles early) | `test-pke-smoke` |
 | Reads and writes outstanding on AXI | 16 and 8 | 16 and 8 | `test-dma` |
-| `make ci` on 8 cores, from a clean clone | at most 90 CPU-minutes (user plus system), aim 30 minutes | 77 CPU-minutes (4,450 s user, 191 s system) and 14 minutes of wall time (859 s), clean clone, empty HOME, nothing else running but a paused layout run; 3,435 verdicts passed, 5 failed (the 5 listed known failures) | `.ci/run` |
-| `make ci` pinned to two cores (`taskset -c 0,1`), from a clean clone | at most 90 CPU-minutes, within 120 minutes of wall time | 71 CPU-minutes (4,083 s user, 152 s system) and 36 minutes of wall time (2,136 s), with a paused layout run the only other work; 3,435 passed, 5 failed (the 5 listed known failures). A run pinned the same way beside a 15 GB routing run and a long simulation on the other six cores took 93 CPU-minutes and 47 minutes, its top-level tests 1.4 to 1.6 times the CPU of the quiet runs | `.ci/run` |
+| `make ci` from a clean clone, pinned to four cores (`taskset -c 0-3`) | at most 90 CPU-minutes (user plus system), within 120 minutes of wall time | 59 CPU-minutes (3,360 s user, 206 s system) and 22 minutes of wall time (1,321 s), empty HOME; a detailed route of `msl_dma` ran beside it for its first 7 minutes; 3,618 verdicts passed, 20 failed (the 20 listed known failures) | `.ci/run` |
 
 The P-256 sign program is padded to a fixed 50,000 cycles, so the count
 cannot depend on when the work ends. The blinded scalar is split into three
@@ -904,21 +903,16 @@ Each line is a failing test, a missed target or a feature not built yet.
   sequencer's ports, so the proof fails there, and no proof at a level
   where the tags are internal has been run. Row 33 does not build. Row 7's
   proof takes about 110 CPU-seconds, more than its bench would.
-- `make ci` is within its budget of 90 CPU-minutes on 8 cores (77 CPU-minutes,
-  table above) with about 14 % to spare, on a machine that ran nothing else
-  but a paused layout run. Pinned to two cores it took 71 CPU-minutes and
-  36 minutes of wall time. Beside a routing run and a long simulation on the
-  other cores the same two-core run took 93 CPU-minutes, over the budget, in
-  47 minutes. Load on the machine raises the CPU time. The same
-  tree before its last three changes took 97 CPU-minutes beside three other
-  builds and a routing run. By part in the 8-core run, in CPU-seconds: the top level 1,812
-  (`test-top` 909, the four-engine build 353, the one-engine build 232,
-  `test-top-one-engine` 186, `test-top-scaling` 131), the engine side 1,203
-  (`test-engine-ec` 254, `engine-bench` 142, `test-engine-rsa` 135), the 31
-  mutant rows 648, the host side 604 (`test-rot` 212), `formal-ct` 151,
-  `formal` 89, elaboration 90 and lint 43. About 60 % of the top level's
-  simulation time is engine code, which costs the same on an idle engine as
-  on a busy one, so only fewer simulated cycles cut it further.
+- `make ci` took 59 CPU-minutes and 22 minutes of wall time pinned to four
+  cores (table above). No 8-core or 2-core run was made on this tree. The
+  last tree's 8-core run took 77 CPU-minutes against 71 for its pinned
+  2-core run, so an 8-core run of this tree may come closer to the budget.
+  This tree adds the coverage instrumentation, the key store FLR and
+  dispatcher proof runs and the reset meet tests. By part in the
+  four-core run, in CPU-seconds: `test-top` 720, the four-engine build 275,
+  the one-engine build 168, `test-top-one-engine` 160, `test-engine-ec`
+  154, `test-rot` 149, `formal` 113, `test-top-scaling` 109,
+  `engine-bench` 103, `formal-ct` 83 and the elaboration of the engine 72.
 - `test-top-long` has not been run as a whole on this tree. Its scaling
   part and the constant-time sweeps listed under Long runs ran on an earlier
   tree of this landing, one test at a time. P-384 sign and ECDH ran with 8
