@@ -856,10 +856,19 @@ Each line is a failing test, a missed target or a feature not built yet.
   inputs, and each request is taken one cycle later than before. The top
   level figures of this tree were measured with it. `m_axi_bready` takes one
   B response every other cycle at most.
-- The queue manager's completion request (`cpl_wr.req_valid`) now depends
-  combinationally on `func_enable` through a 64-to-1 select, so that a
-  completion is held while its function's reset waits. This path has not
-  been synthesized.
+- The queue manager's completion request (`cpl_wr.req_valid`) depends
+  combinationally on `func_enable` and the reset set through a 64-to-1
+  select, a path from input ports to an output port. In the flow's unplaced
+  netlist of `msl_qm`, timed with the half-and-half split before the queue
+  configuration and the reset bus became registered interfaces, it missed
+  by 341 ps from `qcfg.func_enable` and by 596 ps from `fnrst.valid`. With
+  those inputs at 20 % of the period the same paths gain 750 ps, but the
+  unit has not been timed again or placed.
+- `msl_keystore` answers its key port (`rsv_*`, `cp_*`) in the cycle of the
+  request, so after clock-tree synthesis it misses by 856.8 ps on 20 paths
+  from input ports to output ports (`pnr-grt-msl_keystore`, global route
+  stopped unfinished). Its floorplan is 6 % utilized around its 16 macros,
+  so its clock tree reaches 571 ps at BC and 7,065 hold buffers were added.
 - The dispatcher acks a reset set 138 to 142 cycles after the memory
   releases the last voided read beat or takes the held write data of a
   stopped unload, because the DMA sends the rest of an accepted write as
