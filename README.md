@@ -274,10 +274,10 @@ pass.
 
 | target | what it runs |
 |---|---|
-| `test-top` | class-based testbench of `msl_pke` with the reference model and scoreboard: registers, decode statuses, rings and phase, DESC_ERROR, completion-write errors, disable and rebind, FLR, reset in mid-traffic, backpressure, key slots, P-256 sign, random traffic, and one test per feature of the other opcodes (RSA public and CRT sign through KEY_LOAD, ECDSA verify with its corner cases, ECDH, key generation, X25519, range-check refusals at every curve). Reset sets: all 63 VFs reset in one cycle with jobs in every stage, staggered and repeated FLRs, an FLR beside a falling enable, a PF FLR behind a VF set, FLR and tamper in one cycle, each kind of reset alone followed by an access in its first cycle. Fault checks: a bit flipped in the operand RAM before the on-curve check ends FAULT with no result bytes (`fault_ec` in `test-top-one-engine`; `fault_x25519` and `fault_rsa` in `test-top-long`). Every W beat is searched for 8 bytes of any secret the testbench has seen, and undefined opcodes and sizes end INVALID_OPCODE or INVALID_SIZE |
+| `test-top` | class-based testbench of `msl_pke` with the reference model and scoreboard: registers, decode statuses, rings and phase, DESC_ERROR, completion-write errors, disable and rebind, FLR, reset in mid-traffic, backpressure, key slots, P-256 sign, random traffic, and one test per feature of the other opcodes (RSA public and CRT sign through KEY_LOAD, ECDSA verify with its corner cases, ECDH, key generation, X25519, range-check refusals at every curve). Reset sets: all 63 VFs reset in one cycle with jobs in every stage, staggered and repeated FLRs, an FLR beside a falling enable, a PF FLR behind a VF set, FLR and tamper in one cycle, each kind of reset alone followed by an access in its first cycle. The meets of a disable with a rising enable, with a completion already begun, with tamper, and of KEY_LOADs with FLRs and disables (`meet_*`). Fault checks: a bit flipped in the operand RAM before the on-curve check ends FAULT with no result bytes (`fault_ec` in `test-top-one-engine`; `fault_x25519` and `fault_rsa` in `test-top-long`). Every W beat is searched for 8 bytes of any secret the testbench has seen, and undefined opcodes and sizes end INVALID_OPCODE or INVALID_SIZE |
 | `test-top-one-engine` | the same testbench on the one-engine build: constant time of P-256 sign and RSA-2048 CRT sign (`ctime`, `ct_rsa_sign`), `fault_ec` and `key_access` |
 | `test-top-scaling` | the testbench's scaling test on the `test-top` build and on a one-engine build: 16 P-256 signs from 16 queues on 4 functions, every signature checked, and the ratio of the two sign rates against 3.6 |
-| `test-top-long` (`make regress`) | the same testbench: four-engine scaling against a one-engine build, FLR and tamper at every stage of a job, sign, verify, ECDH and key generation at P-384 and P-521, RSA-3072 and RSA-4096, and the constant-time sweeps over 64 random keys and every edge value |
+| `test-top-long` (`make regress`) | the same testbench: four-engine scaling against a one-engine build, mixed traffic with RSA_PUBLIC jobs and with RSA-2048 and RSA-4096 CRT signs, the longest reset set with every burst at the memory bound, FLR and tamper at every stage of a job, sign, verify, ECDH and key generation at P-384 and P-521, RSA-3072 and RSA-4096, and the constant-time sweeps over 64 random keys and every edge value |
 | `test-pke-smoke` | the testbench's smoke test (one job of each kind, READY after reset) on the `test-top` build |
 | `test-rot` | `msl_pke_rot` with a model: fuse loading with read errors and bad keys, sign with inline and fuse keys, window and doorbell writes during a job, irq, tamper in mid-job and mid-load, first access after reset |
 | `test-engine-sign`, `test-engine-sign-sweep` (`make regress`) | one engine through its staging port, P-256 sign against OpenSSL over one random key (64 in the sweep), the edge values and aborts |
