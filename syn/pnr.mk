@@ -12,6 +12,11 @@ PNR_LISTS_msl_scalar_syn := $(PNR_ENGINE_LISTS) syn/engine/msl_scalar_syn.sv
 PNR_LISTS_msl_seq_syn := $(PNR_ENGINE_LISTS) syn/engine/msl_seq_syn.sv
 PNR_LISTS_msl_dma := rtl/common.f rtl/host/dma.f
 PNR_LISTS_msl_engine := $(PNR_ENGINE_LISTS)
+$(foreach unit,lane quot low prep acc resolve rows copy drain store issue slots,\
+  $(eval PNR_LISTS_msl_mmul_$(unit) := $(PNR_ENGINE_LISTS)))
+$(foreach unit,lane quot head,$(eval PNR_LISTS_msl_mmul_$(unit)_syn := $(PNR_ENGINE_LISTS) syn/mmul/msl_mmul_$(unit)_syn.sv))
+$(foreach unit,arith slots step,$(eval PNR_LISTS_msl_addsub_$(unit) := $(PNR_ENGINE_LISTS)))
+PNR_LISTS_msl_addsub_syn := $(PNR_ENGINE_LISTS) syn/engine/msl_addsub_syn.sv
 PNR_LISTS_msl_entropy := rtl/common.f rtl/host/msl_entropy.sv
 PNR_LISTS_msl_keystore := rtl/common.f rtl/host/msl_keystore.sv
 PNR_LISTS_msl_dispatch := rtl/common.f rtl/host/dispatch.f
