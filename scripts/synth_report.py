@@ -57,6 +57,7 @@ def main():
     parser.add_argument("build")
     parser.add_argument("top")
     parser.add_argument("--macros", nargs="+", required=True)
+    parser.add_argument("--cells-only", action="store_true", help="no timing report to read")
     args = parser.parse_args()
     build = Path(args.build)
     problems = []
@@ -115,23 +116,27 @@ def main():
     rows.append(("top glue", sum(local.values()), sum(v for k, v in local.items() if FLOP.match(k)), {}))
 
     # TIMING
-    timing = (build / "timing.txt").read_text(errors="replace")
-    wns = re.search(r"^wns max (\S+)", timing, re.M)
-    tns = re.search(r"^tns max (\S+)", timing, re.M)
-    if not wns or not tns:
-        problems.append("design WNS or TNS missing from the timing report")
-    if "SECTION end" not in timing:
-        problems.append("timing report did not finish")
-    paths = {name: (short(start), short(end), slack)
-             for name, (start, end, slack) in unit_paths(timing, problems).items()}
-    if not paths:
-        problems.append("no unit paths in the timing report")
+    if not args.cells_only:
+        timing = (build / "timing.txt").read_text(errors="replace")
+        wns = re.search(r"^wns max (\S+)", timing, re.M)
+        tns = re.search(r"^tns max (\S+)", timing, re.M)
+        if not wns or not tns:
+            problems.append("design WNS or TNS missing from the timing report")
+        if "SECTION end" not in timing:
+            problems.append("timing report did not finish")
+        paths = {name: (short(start), short(end), slack)
+                 for name, (start, end, slack) in unit_paths(timing, problems).items()}
+        if not paths:
+            problems.append("no unit paths in the timing report")
 
     lines = [f"# Synthesis of {args.top}", ""]
-    lines += ["ASAP7 RVT cells at the slow corner (SS), clock 2.5 ns. The netlist is unplaced and unbuffered,",
-              "so high-fanout nets are slow. Resets are unbuffered before placement, so only data pins are",
-              "timed (rst_n is a false path). Times in ps. Flops are named after a net next to them",
-              "(Yosys autoname), shortened to that net; timing.txt has the full names.", ""]
+    if args.cells_only:
+        lines += ["ASAP7 RVT cells at the slow corner (SS). Cells, flops and macros only, with no timing run.", ""]
+    else:
+        lines += ["ASAP7 RVT cells at the slow corner (SS), clock 2.5 ns. The netlist is unplaced and unbuffered,",
+                  "so high-fanout nets are slow. Resets are unbuffered before placement, so only data pins are",
+                  "timed (rst_n is a false path). Times in ps. Flops are named after a net next to them",
+                  "(Yosys autoname), shortened to that net; timing.txt has the full names.", ""]
     lines += ["## Cells per unit", "", "| Unit | Cells | Flops | Macros |", "|---|---:|---:|---|"]
     for name, cells, flops, macros in rows:
         text = ", ".join(f"{count} {macro}" for macro, count in sorted(macros.items())) or "none"
@@ -141,11 +146,12 @@ def main():
     lines += ["", "## Macros", ""]
     for macro in args.macros:
         lines.append(f"- {macro}: {top_macros.get(macro, 0)}")
-    lines += ["", "## Worst path per unit", "",
-              f"Design WNS {wns.group(1) if wns else 'missing'} ps, TNS {tns.group(1) if tns else 'missing'} ps.", "",
-              "| Unit | Startpoint | Endpoint | Slack |", "|---|---|---|---:|"]
-    for name, (start, end, slack) in sorted(paths.items()):
-        lines.append(f"| {name} | {start} | {end} | {slack:.1f} |")
+    if not args.cells_only:
+        lines += ["", "## Worst path per unit", "",
+                  f"Design WNS {wns.group(1) if wns else 'missing'} ps, TNS {tns.group(1) if tns else 'missing'} ps.", "",
+                  "| Unit | Startpoint | Endpoint | Slack |", "|---|---|---|---:|"]
+        for name, (start, end, slack) in sorted(paths.items()):
+            lines.append(f"| {name} | {start} | {end} | {slack:.1f} |")
     if problems:
         lines += ["", "## Problems", ""] + [f"- {p}" for p in problems]
     (build / "report.md").write_text("\n".join(lines) + "\n")

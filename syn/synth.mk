@@ -14,6 +14,9 @@ SYN_SOURCES_rot := -f rtl/msl_pke_rot.f
 SYN_SOURCES_host := -f rtl/common.f -f rtl/host/regs_qm.f -f rtl/host/dma.f -f rtl/host/dispatch.f \
                     -f rtl/top/top.f syn/pke/msl_engine_stub.sv
 SYN_SOURCES_engine := -f rtl/common.f -f rtl/engine/mmul.f -f rtl/engine/datapath.f -f rtl/engine/engine.f
+# The whole builds give cells, flops and macros only: static timing of an unplaced netlist of
+# millions of cells takes over 11 GB and names only unbuffered nets
+SYN_CELLS_ONLY := pke rot
 SYN_TOP_pke := msl_pke
 SYN_TOP_rot := msl_pke_rot
 SYN_TOP_host := msl_pke
@@ -31,6 +34,7 @@ synth-pke synth-rot synth-host synth-engine: synth-%:
 	SYN_BUILD=$(BUILD)/synth/$* SYN_TOP=$(SYN_TOP_$*) SYN_SOURCES="$(SYN_SOURCES_$*)" SYN_MACROS="$(SYN_MACROS)" \
 	  /usr/bin/time -o $(BUILD)/synth/$*/yosys.time -f "%e s %M kB" \
 	  $(SYN_NICE) $(YOSYS) -q -l $(BUILD)/synth/$*/yosys.log -c syn/pke/synth.tcl
-	SYN_BUILD=$(BUILD)/synth/$* SYN_TOP=$(SYN_TOP_$*) \
-	  $(SYN_NICE) sta -no_init -exit syn/pke/sta.tcl > $(BUILD)/synth/$*/timing.txt 2>&1
-	python3 scripts/synth_report.py $(BUILD)/synth/$* $(SYN_TOP_$*) --macros $(SYN_MACROS)
+	$(if $(filter $*,$(SYN_CELLS_ONLY)),,SYN_BUILD=$(BUILD)/synth/$* SYN_TOP=$(SYN_TOP_$*) \
+	  $(SYN_NICE) sta -no_init -exit syn/pke/sta.tcl > $(BUILD)/synth/$*/timing.txt 2>&1)
+	python3 scripts/synth_report.py $(BUILD)/synth/$* $(SYN_TOP_$*) --macros $(SYN_MACROS) \
+	  $(if $(filter $*,$(SYN_CELLS_ONLY)),--cells-only)
