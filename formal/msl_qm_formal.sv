@@ -20,6 +20,7 @@ module msl_qm_formal
     input logic      [NUM_QUEUES-1:0] tail_error,
     input logic      [           4:0] func_cap   [ NUM_FUNCS],
     input logic      [ NUM_FUNCS-1:0] func_enable,
+    input logic      [ NUM_FUNCS-1:0] flr_waiting,
     input logic                       irq_ready,
 
     // RESET BUS
@@ -111,6 +112,7 @@ module msl_qm_formal
   assign qcfg.ring_reset  = ring_reset;
   assign qcfg.tail_error  = tail_error;
   assign qcfg.func_enable = func_enable;
+  assign qcfg.flr_waiting = flr_waiting;
 
   func_t bind_func_prev[NUM_QUEUES];
 
@@ -145,7 +147,7 @@ module msl_qm_formal
   // The register block lowers the fetch enable of every function it resets
   always_comb begin
     for (int f = 0; f < NUM_FUNCS; f++) begin
-      if (reset_hits(func_t'(f))) assume (!func_enable[f]);
+      if (reset_hits(func_t'(f)) || flr_waiting[f]) assume (!func_enable[f]);
     end
   end
 

@@ -22,6 +22,7 @@ module msl_qm_chk
     input logic [NUM_FUNCS-1:0] reset_flr,
     input logic reset_ack,
     input logic [NUM_FUNCS-1:0] func_running,
+    input logic [NUM_FUNCS-1:0] flr_waiting,
 
     // RING ORDER
     input addr_t                   sq_base      [NUM_QUEUES],
@@ -85,7 +86,8 @@ module msl_qm_chk
 
   // No completion request is taken while its function's reset waits. A
   // disabled function's set clears the wait, and its completions with a
-  // reserved CQ slot are written afterwards.
+  // reserved CQ slot are written afterwards, unless an FLR of the function
+  // waits by then.
   logic [NUM_FUNCS-1:0] set_served;
 
   for (genvar f = 0; f < NUM_FUNCS; f++) begin : g_served
@@ -104,12 +106,13 @@ module msl_qm_chk
       wr_req_valid && !wr_req_ready && !(reset_valid && reset_flr[wr_req_func]) |=>
       (wr_req_valid && $stable(
       wr_req_addr
-  )) || (!func_running[wr_req_func] && !set_served[wr_req_func]));
+  )) || (!func_running[wr_req_func] && !set_served[wr_req_func]) || flr_waiting[wr_req_func]);
 
   completion_not_while_waiting :
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_req_valid && wr_req_ready |->
-      func_running[wr_req_func] || set_served[wr_req_func] || (reset_valid && reset_funcs[wr_req_func]));
+      (reset_valid && reset_funcs[wr_req_func]) ||
+      ((func_running[wr_req_func] || set_served[wr_req_func]) && !flr_waiting[wr_req_func]));
 
   completion_data_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -385,6 +388,7 @@ bind msl_qm msl_qm_chk u_msl_qm_chk (
     .reset_flr       (fnrst.flr),
     .reset_ack       (fnrst.ack),
     .func_running    (qcfg.func_enable),
+    .flr_waiting     (qcfg.flr_waiting),
     .sq_base         (qcfg.sq_base),
     .cq_base         (qcfg.cq_base),
     .log2_size       (qcfg.log2_size),

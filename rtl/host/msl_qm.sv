@@ -330,6 +330,7 @@ module msl_qm
       .reset_funcs     (reset_funcs),
       .reset_flr       (reset_flr),
       .func_running    (qcfg.func_enable),
+      .flr_waiting     (qcfg.flr_waiting),
       .reserve_valid   (reserve_valid),
       .reserve_queue   (reserve_queue),
       .written_valid   (written_valid),

@@ -32,9 +32,10 @@ module msl_qm_cpl
 
     // FUNCTION RESET
     input logic                 drop_valid,
-    input logic [NUM_FUNCS-1:0] reset_funcs,  // functions of the set in service
-    input logic [NUM_FUNCS-1:0] reset_flr,    // of those, the ones reset by FLR
-    input logic [NUM_FUNCS-1:0] func_running, // enabled, no reset waiting or running
+    input logic [NUM_FUNCS-1:0] reset_funcs,   // functions of the set in service
+    input logic [NUM_FUNCS-1:0] reset_flr,     // of those, the ones reset by FLR
+    input logic [NUM_FUNCS-1:0] func_running,  // enabled, no reset waiting or running
+    input logic [NUM_FUNCS-1:0] flr_waiting,
 
     // QUEUE EVENTS
     output logic   reserve_valid,
@@ -144,13 +145,14 @@ module msl_qm_cpl
   // A function whose reset waits writes no completion, so a completion taken
   // just before the request reached the registers is held at its request
   // until the set is served. An FLR then abandons it. After a disable it is
-  // written, because its CQ slot may already be reserved.
+  // written, because its CQ slot may already be reserved, unless an FLR of
+  // the function arrives before it is taken, which holds it again.
   always_ff @(posedge clk) begin
     if (!rst_n || write_take_valid) reset_served <= 1'b0;
     else if ((state != W_IDLE) && (state != W_ENTRY) && reset_funcs[func]) reset_served <= 1'b1;
   end
 
-  assign reset_wait = !func_running[func] && !reset_served && !reset_funcs[func];
+  assign reset_wait = ((!func_running[func] && !reset_served) || flr_waiting[func]) && !reset_funcs[func];
 
   assign abandon = ((state == W_QUEUE) && entry_dropped[entry]) ||
       (((state == W_ADDR_LOW) || (state == W_ADDR_HIGH)) && dropped_now && in_flr) ||

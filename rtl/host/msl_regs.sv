@@ -94,6 +94,7 @@ module msl_regs
   logic [NUM_FUNCS-1:0] set_flr;
   logic [NUM_FUNCS-1:0] page_blocked;
   logic [NUM_FUNCS-1:0] fetch_enable;
+  logic [NUM_FUNCS-1:0] flr_waiting;
 
   msl_regs_fnrst u_fnrst (
       .clk           (clk),
@@ -109,7 +110,8 @@ module msl_regs
       .set_all       (set_all),
       .set_flr       (set_flr),
       .page_blocked  (page_blocked),
-      .fetch_enable  (fetch_enable)
+      .fetch_enable  (fetch_enable),
+      .flr_waiting   (flr_waiting)
   );
 
   // Address decode shared by the read and write paths
@@ -294,6 +296,7 @@ module msl_regs
   assign qcfg.irq_enable  = irq_enable;
   assign qcfg.func_cap    = func_cap;
   assign qcfg.func_enable = fetch_enable;
+  assign qcfg.flr_waiting = flr_waiting;
 
   // READ CHANNELS
   logic                      ar_full;

@@ -21,7 +21,8 @@ module msl_regs_fnrst
     output logic set_all,
     output logic [NUM_FUNCS-1:0] set_flr,
     output logic [NUM_FUNCS-1:0] page_blocked,  // page reads zero and ignores writes
-    output logic [NUM_FUNCS-1:0] fetch_enable  // function enabled and no reset waiting or running
+    output logic [NUM_FUNCS-1:0] fetch_enable,  // function enabled and no reset waiting or running
+    output logic [NUM_FUNCS-1:0] flr_waiting  // FLR of the function or of the PF sampled, set not yet served
 );
 
   localparam int unsigned NUM_UNITS = 4;
@@ -120,9 +121,11 @@ module msl_regs_fnrst
     if (!rst_n) begin
       page_blocked <= '0;
       fetch_enable <= '0;
+      flr_waiting  <= '0;
     end else begin
       page_blocked <= waiting_flr | {NUM_FUNCS{waiting_flr[0]}} | serving_flr;
       fetch_enable <= func_enable & ~waiting & ~{NUM_FUNCS{waiting_flr[0]}} & ~serving_funcs;
+      flr_waiting  <= start ? '0 : waiting_flr | {NUM_FUNCS{waiting_flr[0]}};
     end
   end
 

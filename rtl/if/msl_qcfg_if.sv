@@ -17,6 +17,7 @@ interface msl_qcfg_if;
   logic [NUM_QUEUES-1:0] tail_error;  // pulse: doorbell at or beyond the ring size
   logic [4:0] func_cap[NUM_FUNCS];
   logic [NUM_FUNCS-1:0] func_enable;
+  logic [NUM_FUNCS-1:0] flr_waiting;  // an FLR of the function, or of the PF, waits for its set
 
   // STATE, FROM msl_qm
   ring_idx_t sq_head[NUM_QUEUES];
@@ -40,6 +41,7 @@ interface msl_qcfg_if;
       output tail_error,
       output func_cap,
       output func_enable,
+      output flr_waiting,
       input sq_head,
       input idle,
       input error,
@@ -61,6 +63,7 @@ interface msl_qcfg_if;
       input tail_error,
       input func_cap,
       input func_enable,
+      input flr_waiting,
       output sq_head,
       output idle,
       output error,

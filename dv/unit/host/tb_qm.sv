@@ -122,6 +122,8 @@ module tb_qm;
   bit excuse_next_read = 1'b0;  // descriptor read offered to the DMA when the reset came
   logic [NUM_FUNCS-1:0] reset_waiting = '0;  // FLR requested, set not yet in service
 
+  assign qcfg.flr_waiting = reset_waiting;
+
   // CONFIGURATION, AS THE REGISTER BLOCK WOULD DRIVE IT
   task automatic clear_config();
     /*verilator unroll_disable*/

@@ -832,6 +832,70 @@ task automatic test_cpl_reset_waits();
   verdict("qm_cpl_reset_waits");
 endtask
 
+// COMPLETION KEPT OVER A DISABLE, THEN AN FLR THAT WAITS
+// Function 2's completion has its CQ slot and waits at the DMA when a set
+// disables function 2, so it is kept. Function 2's FLR then arrives during
+// function 1's set. The kept completion is not taken while that FLR waits and
+// is withdrawn when the next set serves it.
+task automatic test_cpl_kept_then_flr();
+  int start_cycle;
+  reset_dut();
+  hold_ends = 1'b1;
+  setup_queue(1, 1, 4, 1, 4);
+  setup_queue(2, 2, 4, 1, 4);
+  setup_queue(3, 3, 4, 1, 4);
+  submit(1, 2);
+  submit(2, 1);
+  submit(3, 2);
+  while (running.size() != 5) @(negedge clk);
+
+  write_ready_pct = 0;
+  foreach (running[t]) begin
+    if (running[t].func == 2) begin
+      running[t].held = 1'b0;
+      running[t].due  = cycle;
+    end
+  end
+  start_cycle = cycle;
+  while (!(cpl_wr.req_valid && cpl_wr.req_func == 2) && cycle - start_cycle < 200) @(negedge clk);
+  check(cpl_wr.req_valid && cpl_wr.req_func == 2, "completion of function 2 not requested");
+
+  // The disable set keeps the completion at its request
+  reset_set(64'd1 << 2, '0, 20, 64'd1 << 2);
+  check(written[2] == 0, "completion of function 2 written with the DMA not ready");
+  wait_cycles(5);
+  check(cpl_wr.req_valid && cpl_wr.req_func == 2, "kept completion of function 2 not requested");
+
+  // Function 2's FLR waits behind function 1's set, and the DMA turns ready
+  fork
+    function_reset(1, 1'b0, 1'b1, 100);
+    begin
+      wait_cycles(3);
+      reset_waiting[2] = 1'b1;
+      write_ready_pct = 100;
+    end
+  join
+  check(written[2] == 0, "kept completion of function 2 written while its FLR waited");
+  reset_set(64'd1 << 2, 64'd1 << 2, 20);
+  check(written[2] == 0, "kept completion of function 2 written after its FLR");
+  qcfg.func_enable[2] = 1'b1;
+  write_ready_pct = 70;
+  hold_ends = 1'b0;
+  release_ends();
+  /*verilator unroll_disable*/
+  for (int q = 1; q <= 2; q++) begin
+    written[q] = 0;
+    ring_reset_queue(q);
+    qcfg.enable[q] = 1'b1;
+    submit(q, 3);
+  end
+  drain("queues after the kept completion's FLR");
+  check(written[1] == 3 && written[2] == 3 && written[3] == 2, $sformatf(
+        "%0d, %0d and %0d completions after the sets, expected 3, 3 and 2", written[1],
+        written[2], written[3]));
+  verdict("qm_cpl_kept_then_flr");
+endtask
+
 task automatic run_tests();
   int seed;
   if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -855,6 +919,7 @@ task automatic run_tests();
   test_backpressure();
   test_cpl_held_behind_reset();
   test_cpl_reset_waits();
+  test_cpl_kept_then_flr();
   test_flr_set(1'b0, "qm_flr_set");
   test_flr_set(1'b1, "qm_flr_set_voided_reads");
   test_flr_and_disable_set();

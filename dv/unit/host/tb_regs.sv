@@ -746,6 +746,7 @@ module tb_regs;
     repeat (3) @(negedge clk);
     check(qcfg.func_enable[5] == 1'b0 && qcfg.func_enable[2] == 1'b0,
           "fetch enable of a function in reset");
+    check(qcfg.flr_waiting == '0, "FLR shown waiting while its set is in service");
     expect_reg(5, BLOCK_ID, 32'h0, "page of a function in reset");
     write_reg(5, qoff(10, SQ_TAIL), 32'd3);
     @(negedge clk);
@@ -754,6 +755,7 @@ module tb_regs;
     flr_req = '0;
     @(negedge clk);
     check(qcfg.func_enable[1] == 1'b0, "fetch enable of a function waiting for the next set");
+    check(qcfg.flr_waiting == (64'd1 << 1), "FLR waiting for the next set");
     ack_delay[2] = 9;
     wait_reset_idle();
     func_enable[9] = 1'b1;
