@@ -844,11 +844,11 @@ Each line is a failing test, a missed target or a feature not built yet.
   completion begun before a disable (`meet_disable_cpl`) and KEY_LOADs met
   by FLRs and disables (`meet_key_load`) run in `test-top`. A completion
   kept at the queue manager over a disable and then met by an FLR of the
-  same function is specified but not reached by any test. A completion of a disabled
-  function can still sit at the memory master after its disable set, and if
-  an FLR of the same function then waits behind another set, that
-  completion is not held. The RTL and the queue-manager checker share this
-  gap.
+  same function is held at its request while that FLR waits behind another
+  set and withdrawn when the FLR is served (`test-qm`, case
+  `qm_cpl_kept_then_flr`). Before the register block told the queue manager
+  which FLRs wait, such a completion went out, and the queue-manager checker
+  allowed it. The case has no top-level test.
 - `meet_key_load` fails: after an FLR of VF 2 cancels a PF KEY_LOAD whose
   mask holds VF 2, the slot reads empty in the first cycle after
   `flr_done[2]`, but a new KEY_LOAD of that slot ends KEY_ACCESS while the
