@@ -29,17 +29,17 @@ PNR_ROT_LISTS := rtl/common.f rtl/host/dispatch.f rtl/rot/msl_rot_pkg.sv rtl/rot
                  rtl/rot/msl_rot_fuse.sv rtl/rot/msl_rot_job_mux.sv rtl/rot/msl_rot_regs.sv
 $(foreach unit,regs window fuse stage_rd unload_wr job_mux,$(eval PNR_LISTS_msl_rot_$(unit) := $(PNR_ROT_LISTS)))
 
-# The register block and the queue manager have about 14,500 ports each (the queue configuration),
-# more than the pin slots of a die at the default utilization, so they get a larger die and pins on
-# every track
+# Units have thousands of ports (the queue configuration alone is about 14,500 bits), more than the
+# pin slots of a die at two tracks a pin, so pins go on every track. The register block and the
+# queue manager also get a larger die.
 $(foreach unit,msl_regs msl_qm,$(eval PNR_UTIL_$(unit) := 25))
-$(foreach unit,msl_regs msl_qm,$(eval PNR_PINS_$(unit) := -min_distance 1 -min_distance_in_tracks))
+PNR_PINS ?= -min_distance 1 -min_distance_in_tracks
 
 PNR_CORES ?= 4
 PNR_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/engine/config.mk) \
            WORK_HOME=$(PNR_WORK) DESIGN_NAME=$* PNR_LISTS="$(PNR_LISTS_$*)" CORNERS="$(PNR_CORNERS)" \
            NUM_CORES=$(PNR_CORES) $(if $(PNR_UTIL_$*),CORE_UTILIZATION=$(PNR_UTIL_$*)) \
-           $(if $(PNR_PINS_$*),PLACE_PINS_ARGS="$(PNR_PINS_$*)")
+           PLACE_PINS_ARGS="$(PNR_PINS)"
 
 .PHONY: pnr pnr-engine
 pnr:
