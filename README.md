@@ -555,6 +555,10 @@ either corner.
 |---|---|---|---|---|---|---|---|---|
 | `msl_entropy` | 13,708 | 2,072 | none | global route | +270.8 | +58.6 | 0.7 GB | `pnr-grt-msl_entropy` |
 | `msl_dma` | 55,634 | 7,084 | none | global route | +76.8 | +44.3 | 1.7 GB | `pnr-unit-msl_dma`, timed after global routing by hand (see below) |
+| `msl_regs` | 102,359 | 12,026 | none | global route | -273.6 (11,721 endpoints, all flop to `qcfg` output port) | +49.9 | 3.7 GB | `pnr-grt-msl_regs` |
+| `msl_dispatch` | 79,881 | 10,999 | none | global route | -485.3 (156 endpoints, all port to port) | +48.6 | 2.3 GB | `pnr-grt-msl_dispatch` |
+| `msl_scalar` (in `msl_scalar_syn`) | 61,278 | 7,191 | none | global route | +188.4 | +28.4 | 1.8 GB | `pnr-grt-msl_scalar_syn` |
+| `msl_mmul_lane` (in `msl_mmul_lane_syn`) | 25,929 | 1,180 | none | global route | +689.8 | +28.6 | 0.8 GB | `pnr-grt-msl_mmul_lane_syn` |
 | `msl_keystore` | 38,745 | 4,048 | 16 `fakeram7_256x256` | clock tree, global route stopped unfinished | -856.8 (20 endpoints, all port to port) | +0.0 (after 7,065 hold buffers) | 2.6 GB | `pnr-grt-msl_keystore` |
 
 - `msl_dma` ran through `make pnr-unit-msl_dma` with the SDC before the
@@ -569,10 +573,24 @@ either corner.
   this unit needs the machine to itself.
 - `msl_entropy` passes after its tamper input was registered ahead of the
   flush, which had run from an input port to an output port.
-- The other units (`msl_regs`, `msl_qm`, `msl_dispatch`, the root-of-trust
-  front end, `msl_opram`, `msl_scalar`, `msl_seq`, the add/subtract and
-  multiplier modules) have not been taken through this flow on this tree.
-  Their lists are in `syn/pnr.mk`.
+- `msl_regs` misses at its `qcfg` outputs, which drive the queue manager
+  from flops under a 20/80 split (500 ps from the clock edge). The clock
+  tree of the larger die has 502 ps of insertion delay at the launching
+  flops, and the output delay is counted from the ideal clock, so a flop
+  with a single buffer behind it arrives at 774 ps. The receiving side's
+  insertion delay is not credited. The path is two buffers long, so the fix
+  is in the budget's clock reference or in a smaller clock tree, not in
+  logic. Nothing was changed.
+- `msl_dispatch` misses only on paths from input ports to output ports,
+  which the composed budgets do not allow: `tamper` to `eng[*].abort`,
+  `eng[*].st_rd_valid`, `unload_wr.req_valid` and `entropy.ready`, the stage
+  read handshake (`stage_rd.data_ready`, `job.job_ready`) and the key load
+  data (`key.ld_valid`, `key.ld_data`). Each needs a register on one side
+  of the unit and the cycle figures that follow from it. Not yet done.
+- `msl_qm` (larger die), `msl_opram` and the multiplier modules after the
+  lane were still running when this table was written, and the root-of-trust
+  front end, `msl_seq` and the add/subtract modules have not been taken
+  through this flow on this tree. Their lists are in `syn/pnr.mk`.
 
 The engine modules beside the multiplier are timed by `make time-engine`
 (Yosys and ABC, a coarse placement, `repair_design`, and the unit SDC), with
@@ -708,9 +726,11 @@ Each line is a failing test, a missed target or a feature not built yet.
   engine bench with `+sizes=p521 +edge_sizes=p256`, 182 CPU-seconds). The
   64-key sweeps of the engine benches and the P-521 edge set were not run
   after it.
-- Timing at 2.5 ns is not met in the unplaced netlists (table above), and
-  only `msl_dma` has been placed. `make synth-pke` finished once, on a copy
-  of the tree from before this tree's multiplier split and new programs
+- Timing at 2.5 ns is not met in the unplaced netlists (table above).
+  Placed and globally routed, `msl_dma`, `msl_entropy`, `msl_scalar` and
+  `msl_mmul_lane` meet it, and `msl_regs`, `msl_dispatch` and
+  `msl_keystore` miss it (the placed table and its notes). `make
+  synth-pke` finished once, on a copy of the tree from before this tree's multiplier split and new programs
   (4.9 million cells, 434,904 flops, 2.3 hours and 6.7 GB; a first run was
   stopped by the out-of-memory killer on the shared machine), but its static
   timing has not been completed. `make synth-rot` finished on the tree
