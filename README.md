@@ -469,7 +469,7 @@ each with its reason there.
 | Key store acknowledgement of an FLR set while the PF zeroizes another slot and the set's own slot as each sweep ends | at most 512 cycles | 57 | `test-keystore` |
 | READY after reset | at most 1,024 cycles | 399, counted from the previous reset release (about 9 cycles early) | `test-pke-smoke` |
 | Reads and writes outstanding on AXI | 16 and 8 | 16 and 8 | `test-dma` |
-| `make ci` from a clean clone, pinned to four cores (`taskset -c 0-3`) | at most 90 CPU-minutes (user plus system), within 120 minutes of wall time | 59 CPU-minutes (3,360 s user, 206 s system) and 22 minutes of wall time (1,321 s), empty HOME; a detailed route of `msl_dma` ran beside it for its first 7 minutes; 3,618 verdicts passed, 20 failed (the 20 listed known failures) | `.ci/run` |
+| `make ci` from a clean clone, pinned to four cores (`taskset -c 0-3`) | at most 90 CPU-minutes (user plus system), within 120 minutes of wall time | 101 CPU-minutes (5,832 s user, 227 s system) and 37 minutes of wall time (2,241 s), empty HOME, with three placement runs on the other four cores throughout; 3,619 verdicts passed, 20 failed (the 20 listed known failures). The budget is not met in this run | `.ci/run` |
 
 The P-256 sign program is padded to a fixed 50,000 cycles, so the count
 cannot depend on when the work ends. The blinded scalar is split into three
@@ -936,8 +936,13 @@ Each line is a failing test, a missed target or a feature not built yet.
   sequencer's ports, so the proof fails there, and no proof at a level
   where the tags are internal has been run. Row 33 does not build. Row 7's
   proof takes about 110 CPU-seconds, more than its bench would.
-- `make ci` took 59 CPU-minutes and 22 minutes of wall time pinned to four
-  cores (table above). No 8-core or 2-core run was made on this tree. The
+- `make ci` took 101 CPU-minutes and 37 minutes of wall time pinned to four
+  cores on this tree (table above), over the 90 CPU-minute budget, while
+  three placement runs held the other four cores. The tree before the last
+  queue-manager change took 59 CPU-minutes and 22 minutes pinned the same
+  way with one detailed route beside it for 7 minutes. Which part of the
+  difference comes from the shared machine and which from the tree was not
+  measured. No 8-core or 2-core run was made on this tree. The
   last tree's 8-core run took 77 CPU-minutes against 71 for its pinned
   2-core run, so an 8-core run of this tree may come closer to the budget.
   This tree adds the coverage instrumentation, the key store FLR and
