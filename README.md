@@ -577,10 +577,10 @@ either corner.
   from flops under a 20/80 split (500 ps from the clock edge). The clock
   tree of the larger die has 502 ps of insertion delay at the launching
   flops, and the output delay is counted from the ideal clock, so a flop
-  with a single buffer behind it arrives at 774 ps. The receiving side's
-  insertion delay is not credited. The path is two buffers long, so the fix
-  is in the budget's clock reference or in a smaller clock tree, not in
-  logic. Nothing was changed.
+  with two buffers behind it arrives at 774 ps. The receiving side's
+  insertion delay is not credited. The path holds no logic to cut, so the
+  fix is in the budget's clock reference or in a smaller clock tree. Nothing
+  was changed.
 - `msl_dispatch` misses only on paths from input ports to output ports,
   which the composed budgets do not allow: `tamper` to `eng[*].abort`,
   `eng[*].st_rd_valid`, `unload_wr.req_valid` and `entropy.ready`, the stage
@@ -730,8 +730,8 @@ Each line is a failing test, a missed target or a feature not built yet.
   Placed and globally routed, `msl_dma`, `msl_entropy`, `msl_scalar` and
   `msl_mmul_lane` meet it, and `msl_regs`, `msl_dispatch` and
   `msl_keystore` miss it (the placed table and its notes). `make
-  synth-pke` finished once, on a copy of the tree from before this tree's multiplier split and new programs
-  (4.9 million cells, 434,904 flops, 2.3 hours and 6.7 GB; a first run was
+  synth-pke` finished once, on a copy of the tree from before this tree's
+  multiplier split and new programs (4.9 million cells, 434,904 flops, 2.3 hours and 6.7 GB; a first run was
   stopped by the out-of-memory killer on the shared machine), but its static
   timing has not been completed. `make synth-rot` finished on the tree
   before the multiplier's RAM rows (1.3 million cells, 56 minutes, 6.6 GB),
