@@ -178,13 +178,14 @@ Queue block
      - ``SQ_TAIL``
      - RW
      - 0
-     - [11:0] SQ tail doorbell, the index of the next slot the host will fill
+     - [11:0] SQ tail doorbell, the index of the next slot the host will
+       fill. Bits 31:12 are ignored
    * - ``+0x18``
      - ``CQ_HEAD``
      - RW
      - 0
      - [11:0] CQ head doorbell, the index of the next completion the host will
-       read
+       read. Bits 31:12 are ignored
    * - ``+0x1C``
      - ``STATUS``
      - RO, W1C
@@ -265,7 +266,8 @@ PF registers
    * - ``KEY_CMD``
      - WO
      -
-     - [4:0] ``SLOT``, [8] ``ZEROIZE_SLOT``, [9] ``ZEROIZE_ALL``
+     - [4:0] ``SLOT``, [8] ``ZEROIZE_SLOT``, [9] ``ZEROIZE_ALL``. With both
+       bits set, every slot is zeroized
    * - ``KEY_BUSY``
      - RO
      - 0
@@ -277,9 +279,11 @@ PF registers
        ``GENERATION``
 
 ``KEY_TYPE`` is the key's size code plus one, and zero for an empty slot.
+The scrub after reset leaves ``GENERATION`` at 0.
 
 ``FUNCTION`` is accepted only while the queue is disabled and IDLE, otherwise
-it is ignored and ``CFG_IGNORED`` of the queue is set. ``WEIGHT`` and
+a ``FUNCTION`` that differs from the bound one is ignored and sets
+``CFG_IGNORED`` of the queue. ``WEIGHT`` and
 ``QUEUE_CAP`` take effect at once. A weight of 0 counts as 1. A cap of 0 stops
 the queue's (or function's) fetching.
 
@@ -350,6 +354,9 @@ Descriptor
 
 Reserved fields must be zero. ``SLOT`` must be zero unless ``KEY_IN_SLOT`` is
 set or the opcode is KEY_LOAD. ``KEY_IN_SLOT`` must be zero for KEY_LOAD.
+Either breach ends RESERVED_FIELD. ``KEY_IN_SLOT`` must be zero for
+ECDSA_VERIFY and RSA_PUBLIC. If it is set, the slot is checked as for any slot
+job (TAMPER and KEY_ACCESS at decode) and the result is undefined.
 
 Opcodes, sizes and operands
 ---------------------------
@@ -461,10 +468,11 @@ are six words and k = (w0 + w1*2^64 + w2*2^128 + w3*2^192 + w4*2^256) mod
 usual r = x(kG) mod n, s = k^-1 (e + r*d) mod n, and does not depend on w5.
 When r or s is zero the job ends ZERO_RESULT and nothing is written. EC_KEYGEN,
 ECDH and X25519 take one entropy word, which blinds the scalar and does not
-change the result. ECDSA_VERIFY takes none and writes nothing: a valid
-signature completes SUCCESS and a rejected one SIGNATURE_INVALID. A private
-key d from a slot is used as stored. An inline d must satisfy 0 < d < n, else
-the job ends INVALID_INPUT.
+change the result. The entropy words are taken at the end of staging, so a
+job that ends earlier in staging takes none. ECDSA_VERIFY takes none and
+writes nothing: a valid signature completes SUCCESS and a rejected one
+SIGNATURE_INVALID. A private key d from a slot is used as stored. An inline d
+must satisfy 0 < d < n, else the job ends INVALID_INPUT.
 
 ECDSA verify
 ~~~~~~~~~~~~
@@ -650,8 +658,9 @@ RSA public
 
 RSA_PUBLIC returns m^e mod N for verification and encryption. The exponent is
 used in 2-bit windows over its whole 4-byte field, so the cycle count depends
-only on the size. The job ends INVALID_INPUT unless m < N and e is odd and
-greater than 1. It uses no entropy.
+only on the size. The job ends INVALID_INPUT unless m < N, N is odd, the
+top 64-bit word of N at the job's size is not zero, and e is odd and greater
+than 1. It uses no entropy.
 
 RSA key material
 ~~~~~~~~~~~~~~~~
@@ -904,7 +913,8 @@ result. The checks are:
   which is refused;
 - RSA_PUBLIC and RSA_CRT_SIGN: m < N, with N from the input or from the slot
   (m = 0 is allowed);
-- RSA_PUBLIC: e odd and greater than 1.
+- RSA_PUBLIC: N odd with its top 64-bit word at the job's size not zero, and
+  e odd and greater than 1.
 
 The message representative e of ECDSA is not checked, and neither are X25519
 scalars and u-coordinates: any 32 bytes are accepted, by X25519 and by a
@@ -1061,6 +1071,9 @@ When a completion's write response returns and the queue's ``IRQ_ENABLE`` is
 set, the queue's interrupt becomes pending. A completion-write error makes it
 pending whatever ``IRQ_ENABLE`` is. Each pending queue is sent once on the interrupt stream with its
 bound function, and completions that arrive while it is pending add nothing.
+A completion whose write response returns in the cycle before the queue's
+interrupt handshake, or in the same cycle, is treated as one that returns
+after the handshake and can make the queue pending again.
 
 Memory master
 -------------
@@ -1075,9 +1088,12 @@ ID 0 is used by descriptor fetches and completion writes. Staging reads and
 result writes of context c of engine e use ID ``1 + 2*e + c``. The key
 material of an EC or X25519 KEY_LOAD is read with ID 9, whatever
 ``NUM_ENGINES`` is, and that of an RSA KEY_LOAD with the ID of its context. All read bursts
-of one job's staging use one ID, so their data returns in order. The AXI
-request sequence of a job (addresses, lengths, IDs, strobes and order) depends
-only on its descriptor, never on key or operand values.
+of one job's staging use one ID, so their data returns in order. For jobs
+that end with the same status, the AXI request sequence (addresses, lengths,
+IDs, strobes and order) depends only on the descriptor, never on key or
+operand values. A read error or a tamper can end the sequence early, at a
+point that depends on when the error response or the tamper arrives, and a
+result write error does not shorten it.
 
 A job that ends early in staging (a bus error, a failed range check,
 KEY_REVOKED, tamper or a function reset) discards the rest of its read data.
@@ -1090,7 +1106,10 @@ Errors
 SLVERR or DECERR on an operand read or a result write ends the job
 DMA_ERROR. On a descriptor read the completion for that ring slot is
 DESC_ERROR. On a completion write the queue enters ERROR with ``CPL_ERROR``
-set, and its interrupt is made pending.
+set, and its interrupt is made pending. A queue has one completion write
+outstanding at a time, so no completion follows a failing one until ``ERROR``
+is cleared. A ``STATUS`` read whose AR handshake comes 2 or more cycles after
+the failing write's B handshake returns ``ERROR`` and ``CPL_ERROR`` set.
 
 Function reset
 --------------
@@ -1121,7 +1140,9 @@ when the memory master takes it from the queue manager, at the latest in the
 cycle in which its AW request is first valid. One begun up to the cycle in
 which the request is sampled is finished as the table of requests that meet
 says. When the set is served,
-the function's jobs are dropped as above. A set ends when every unit
+the function's jobs are dropped as above, and so are the interrupts of its
+queues that are pending and not yet presented. One already presented stays
+valid until its handshake. A set ends when every unit
 has dropped the work of its functions and every write burst of them has its
 write response, and ``flr_done`` pulses in that cycle. A set takes at most
 999 cycles (derived below), so a request waits at most one set and is done
@@ -1221,7 +1242,7 @@ Requests that meet
    * - Queue disabled with jobs in flight
      - Jobs finish and complete in the old ring, IDLE rises after the last
    * - Base, size or binding write while enabled or not IDLE
-     - Ignored, ``CFG_IGNORED`` set
+     - Ignored, ``CFG_IGNORED`` set if the value differs from the current one
    * - Zeroize of a slot and a job that checked it at decode
      - Job ends KEY_REVOKED, whether the copy has not started or is running
    * - Zeroize of a slot and a KEY_LOAD onto it
@@ -1350,7 +1371,9 @@ Addresses ``0x0000`` to ``0x0FFF`` hold the registers below and ``0x1000`` to
 ``0x1FFF`` the operand window. Register accesses follow the rules of the DPU
 register map: 32-bit registers, ``addr[1:0]`` ignored, a write with ``wstrb``
 other than ``4'hF`` ignored, unlisted offsets read zero and ignore writes. The
-exceptions are the refused writes below, which get SLVERR.
+exceptions are the refused writes below, which get SLVERR. A ``DESC`` or
+window write while ``BUSY`` gets SLVERR whatever its ``wstrb``. A ``DOORBELL``
+write with ``wstrb`` other than ``4'hF`` is ignored with OKAY.
 
 .. list-table::
    :header-rows: 1
@@ -1405,8 +1428,9 @@ exceptions are the refused writes below, which get SLVERR.
      - RO
      - ``0x4D535201``
 
-All registers reset to zero. ``READY`` rises when the scrub after reset and
-the fuse loader are done, and ``LOADING`` is its complement. ``irq`` is
+All registers reset to zero, except ``BLOCK_ID``, ``STATUS.TAMPER`` and
+``STATUS.LOADING``. ``READY`` rises when the scrub after reset and the fuse
+loader are done, and ``LOADING`` is its complement. ``irq`` is
 ``IRQ_STATUS.CPL`` and ``IRQ_ENABLE`` registered, so it follows them one cycle
 later.
 
