@@ -111,6 +111,11 @@ module msl_dispatch_ctx
         status      <= STS_TAMPER;
       end
 
+      // A result field can be answered while a later one is still being
+      // unloaded, so an error is taken in whatever state it arrives.
+      if (wr_rsp && wr_rsp_err && in_flight && !tamper_seen && !tamper_rise)
+        status <= STS_DMA_ERROR;
+
       case (state)
         C_ZERO: state <= C_ZERO_WAIT;
 
@@ -186,7 +191,6 @@ module msl_dispatch_ctx
         end
 
         C_WAIT_RSP: begin
-          if (wr_rsp && wr_rsp_err && !tamper_seen && !tamper_rise) status <= STS_DMA_ERROR;
           if (((wr_pending == '0) || writes_dropped) && !wr_issue) state <= C_ZERO;
         end
 

@@ -310,6 +310,9 @@ module tb_dispatch #(
 
 
   // DMA WRITE MODEL
+  // A field that crosses a 4 KiB boundary goes out as two bursts. As in the
+  // DMA, an error on either burst is given in the one response of the field,
+  // wr_latency cycles after its last word.
   typedef struct {
     axi_id_t id;
     logic [63:0] addr;
@@ -335,6 +338,13 @@ module tb_dispatch #(
   int wr_requests = 0;
   int wr_pad_dirty = 0;  // nonzero bytes sent in the padding of a field
   axi_id_t wr_ids[$];
+
+  function automatic logic burst_error(input logic [63:0] addr, input int bytes);
+    logic [63:0] boundary;
+    boundary = {addr[63:12] + 52'd1, 12'd0};
+    if ((addr >= wr_err_lo) && (addr <= wr_err_hi)) return 1'b1;
+    return (addr + 64'(bytes) > boundary) && (boundary >= wr_err_lo) && (boundary <= wr_err_hi);
+  endfunction
 
   assign unload_wr.req_ready = rst_n;
   logic wr_has_open = 1'b0;
@@ -372,7 +382,7 @@ module tb_dispatch #(
         if (wr_open[0].got == wr_open[0].words) begin
           wrsp_t s;
           s.id  = wr_open[0].id;
-          s.err = (wr_open[0].addr >= wr_err_lo) && (wr_open[0].addr <= wr_err_hi);
+          s.err = burst_error(wr_open[0].addr, wr_open[0].words * 8 - wr_open[0].pad);
           s.due = cycle + wr_latency;
           s.func = wr_open[0].func;
           wr_rsp.push_back(s);
@@ -791,6 +801,7 @@ module tb_dispatch #(
       rd_err_hi = '0;
       wr_err_lo = '1;
       wr_err_hi = '0;
+      wr_latency = 10;
       rd_hold_id = -1;
       wr_stall = 1'b0;
       /*verilator unroll_disable*/
@@ -819,5 +830,6 @@ module tb_dispatch #(
   `include "tb_dispatch_cases.svh"
   `include "tb_dispatch_rsa_load.svh"
   `include "tb_dispatch_sets.svh"
+  `include "tb_dispatch_errors.svh"
 
 endmodule

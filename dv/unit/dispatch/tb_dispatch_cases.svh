@@ -1482,8 +1482,8 @@
   // Every case runs in its own process, started by its index. Verilator
   // inlines a task into its caller, so one process calling every case would
   // compile as one very large function.
-  localparam int unsigned DISPATCH_CASES = 20;
-  localparam string CASE_NAMES[26] = '{
+  localparam int unsigned DISPATCH_CASES = 21;
+  localparam string CASE_NAMES[27] = '{
       "decode_order",
       "key_load",
       "early_end",
@@ -1504,6 +1504,7 @@
       "flr_sets",
       "flr_set_worst",
       "rsa_load_sets",
+      "write_error_early",
       "key_load_races",
       "zeroize_copy",
       "zeroize_time",
@@ -1660,36 +1661,42 @@
 
   initial begin
     wait (case_turn == 20);
-    case_key_load_races();
+    case_write_error_early();
     case_turn = -1;
   end
 
   initial begin
     wait (case_turn == 21);
-    case_zeroize_copy();
+    case_key_load_races();
     case_turn = -1;
   end
 
   initial begin
     wait (case_turn == 22);
-    case_zeroize_time();
+    case_zeroize_copy();
     case_turn = -1;
   end
 
   initial begin
     wait (case_turn == 23);
-    case_copy_back_to_back();
+    case_zeroize_time();
     case_turn = -1;
   end
 
   initial begin
     wait (case_turn == 24);
-    case_key_sets();
+    case_copy_back_to_back();
     case_turn = -1;
   end
 
   initial begin
     wait (case_turn == 25);
+    case_key_sets();
+    case_turn = -1;
+  end
+
+  initial begin
+    wait (case_turn == 26);
     case_key_set_commands();
     case_turn = -1;
   end
