@@ -61,10 +61,11 @@ package msl_dispatch_pkg;
 
   typedef enum logic [2:0] {
     RANGE_NONE,
-    RANGE_ORDER,    // 0 < v < n
-    RANGE_PRIME,    // v < p
+    RANGE_ORDER,  // 0 < v < n
+    RANGE_PRIME,  // v < p
     RANGE_MODULUS,  // v < N, N from the bound store
-    RANGE_EXPONENT  // odd and greater than one
+    RANGE_EXPONENT,  // odd and greater than one
+    RANGE_ODD_TOP  // odd, top word at the job's size not zero
   } range_e;
 
   // Little-endian fields are read as big-endian 64-bit words and byte-swapped,
@@ -156,7 +157,7 @@ package msl_dispatch_pkg;
       end
       OP_RSA_CRT_SIGN: list[0] = make_field(length, '0, RSA_M_BASE, FORM_BIG, RANGE_MODULUS, 1'b0);
       OP_RSA_PUBLIC: begin
-        list[0] = make_field(length, '0, RSA_N_BASE, FORM_BIG, RANGE_NONE, 1'b1);
+        list[0] = make_field(length, '0, RSA_N_BASE, FORM_BIG, RANGE_ODD_TOP, 1'b1);
         list[1] = make_field(field_bytes_t'(4), step, RSA_E_BASE, FORM_BIG, RANGE_EXPONENT, 1'b0);
         list[2] =
             make_field(length, step + in_offset_t'(4), RSA_M_BASE, FORM_BIG, RANGE_MODULUS, 1'b0);

@@ -171,14 +171,15 @@ module tb_dispatch #(
   logic   wr_req_open = 1'b1;
   logic   wr_data_open = 1'b1;
   logic   wr_stall = 1'b0;
+  logic   steady = 1'b0;  // every ready held high, for cycle counts
   logic   end_open = 1'b1;
   logic   entropy_up = 1'b0;
   longint entropy_seen = 0;
 
   always @(negedge clk) begin
-    rd_req_open <= ($urandom_range(3) != 0);
-    wr_req_open <= ($urandom_range(3) != 0);
-    wr_data_open <= ($urandom_range(3) != 0);
+    rd_req_open <= ($urandom_range(3) != 0) || steady;
+    wr_req_open <= ($urandom_range(3) != 0) || steady;
+    wr_data_open <= ($urandom_range(3) != 0) || steady;
     end_open <= ($urandom_range(4) != 0);
     if (!entropy_up || entropy_count != entropy_seen) entropy_up <= ($urandom_range(2) != 0);
     entropy_seen <= entropy_count;
@@ -209,6 +210,17 @@ module tb_dispatch #(
     return 256'(memory.get_value(addr, 32));
   endfunction
 
+  // STAGING TIMES
+  longint stage_take_cycle = 0;
+  longint stage_check_cycle = 0;
+  longint stage_fin_cycle = 0;
+
+  always @(posedge clk) begin
+    if (u_dispatch.take_valid && u_dispatch.take_ready) stage_take_cycle <= cycle;
+    if (u_dispatch.u_stage.state.name() == "S_CHECK") stage_check_cycle <= cycle;
+    if (u_dispatch.fin_valid) stage_fin_cycle <= cycle;
+  end
+
   // DMA READ MODEL
   // Words of one ID return in order. A void drops the queued words and keeps
   // the ID busy for void_tail more cycles, standing in for beats still on the bus.
@@ -227,6 +239,15 @@ module tb_dispatch #(
   logic [63:0] rd_err_hi = '0;
   int rd_requests = 0;
   axi_id_t rd_ids[$];
+
+  typedef struct {
+    logic [63:0]  addr;
+    field_bytes_t bytes;
+    axi_id_t      id;
+    longint       at;  // cycles after the stager took the job
+  } rd_req_t;
+
+  rd_req_t rd_log[$];
   int rd_hold_id = -1;
   longint rd_hold_until = 0;
   int rd_rr = 0;
@@ -255,6 +276,7 @@ module tb_dispatch #(
         int pad;
         rd_requests++;
         rd_ids.push_back(stage_rd.req_id);
+        rd_log.push_back('{stage_rd.req_addr, stage_rd.req_bytes, stage_rd.req_id, cycle - stage_take_cycle});
         words = (int'(stage_rd.req_bytes) + 7) / 8;
         pad = 8 * words - int'(stage_rd.req_bytes);
         for (int k = 0; k < words; k++) begin
@@ -804,6 +826,7 @@ module tb_dispatch #(
       wr_latency = 10;
       rd_hold_id = -1;
       wr_stall = 1'b0;
+      steady = 1'b0;
       /*verilator unroll_disable*/
       for (int s = 0; s < NUM_SLOTS; s++) begin
         ref_valid[s] = 1'b0;

@@ -1482,8 +1482,8 @@
   // Every case runs in its own process, started by its index. Verilator
   // inlines a task into its caller, so one process calling every case would
   // compile as one very large function.
-  localparam int unsigned DISPATCH_CASES = 21;
-  localparam string CASE_NAMES[27] = '{
+  localparam int unsigned DISPATCH_CASES = 22;
+  localparam string CASE_NAMES[28] = '{
       "decode_order",
       "key_load",
       "early_end",
@@ -1505,6 +1505,7 @@
       "flr_set_worst",
       "rsa_load_sets",
       "write_error_early",
+      "public_modulus",
       "key_load_races",
       "zeroize_copy",
       "zeroize_time",
@@ -1667,36 +1668,42 @@
 
   initial begin
     wait (case_turn == 21);
-    case_key_load_races();
+    case_public_modulus();
     case_turn = -1;
   end
 
   initial begin
     wait (case_turn == 22);
-    case_zeroize_copy();
+    case_key_load_races();
     case_turn = -1;
   end
 
   initial begin
     wait (case_turn == 23);
-    case_zeroize_time();
+    case_zeroize_copy();
     case_turn = -1;
   end
 
   initial begin
     wait (case_turn == 24);
-    case_copy_back_to_back();
+    case_zeroize_time();
     case_turn = -1;
   end
 
   initial begin
     wait (case_turn == 25);
-    case_key_sets();
+    case_copy_back_to_back();
     case_turn = -1;
   end
 
   initial begin
     wait (case_turn == 26);
+    case_key_sets();
+    case_turn = -1;
+  end
+
+  initial begin
+    wait (case_turn == 27);
     case_key_set_commands();
     case_turn = -1;
   end
