@@ -40,6 +40,9 @@ module msl_dispatch_chk
     input logic           wr_data_valid,
     input logic           wr_data_ready,
     input logic    [63:0] wr_data,
+    input logic           wr_rsp_valid,
+    input axi_id_t        wr_rsp_id,
+    input logic           wr_rsp_err,
 
     input logic cp_valid,
     input logic cp_ready,
@@ -223,6 +226,28 @@ module msl_dispatch_chk
 
   no_write_of_set_at_ack :
   assert property (@(posedge clk) disable iff (!rst_n) fn_ack |-> !(wr_req_valid && in_set[wr_req_func]));
+
+  // RESULT-WRITE ERRORS
+  // A job whose result write was answered with an error ends DMA_ERROR, or
+  // TAMPER when tamper came first, in whatever state the answer arrived.
+  logic [NUM_JOBS-1:0] write_failed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_failed <= '0;
+    end else begin
+      for (int i = 0; i < NUM_CONTEXTS; i++) begin
+        if (wr_rsp_valid && wr_rsp_err && (wr_rsp_id == axi_id_t'(i + 1)) && !ctx_free[i]
+            && ctx_assignable[i] && live[ctx_job[i].tag])
+          write_failed[ctx_job[i].tag] <= 1'b1;
+      end
+      if (job_valid && job_ready) write_failed[job_tag] <= 1'b0;
+    end
+  end
+
+  write_error_ends_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_valid && write_failed[end_tag] |-> end_status inside {STS_DMA_ERROR, STS_TAMPER});
 
   // The staging port never touches the context that the engine runs
   logic stage_target_running;
@@ -499,6 +524,9 @@ bind msl_dispatch msl_dispatch_chk #(
     .wr_data_valid  (unload_wr.data_valid),
     .wr_data_ready  (unload_wr.data_ready),
     .wr_data        (unload_wr.data),
+    .wr_rsp_valid   (unload_wr.rsp_valid),
+    .wr_rsp_id      (unload_wr.rsp_id),
+    .wr_rsp_err     (unload_wr.rsp_err),
     .cp_valid       (key.cp_valid),
     .cp_ready       (key.cp_ready),
     .rsv_valid      (key.rsv_valid),
