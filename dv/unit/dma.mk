@@ -1,6 +1,6 @@
 # Memory master and entropy buffer unit tests
 DMA_BUILD := $(BUILD)/dma
-DMA_CASES := read_fields write_fields raw_mixed errors void flr flr_all flr_cpl flr_set flr_set_pf reset_mid outstanding
+DMA_CASES := read_fields write_fields raw_mixed errors void flr flr_all flr_cpl flr_set flr_set_pf reset_mid reset_held outstanding
 ENTROPY_SOURCES := -f rtl/common.f -f rtl/lib/lib_chk.f -f rtl/host/dma.f -f rtl/host/dma_chk.f \
                    dv/unit/dma/tb_entropy.sv
 

@@ -92,6 +92,22 @@ module msl_dma_chk
       m_axi_wlast
   ));
 
+  // OUTPUTS IN RESET
+  arvalid_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_axi_arvalid);
+
+  awvalid_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_axi_awvalid);
+
+  wvalid_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_axi_wvalid);
+
+  rready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_axi_rready);
+
+  bready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_axi_bready);
+
   // BURST SHAPE
   ar_shape :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -12,6 +12,9 @@ module msl_entropy_chk #(
     input logic [$clog2(DEPTH+1)-1:0] count
 );
 
+  ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !entropy_ready);
+
   ready_low_after_reset :
   assert property (@(posedge clk) !rst_n |=> !entropy_ready);
 

@@ -180,8 +180,13 @@ module msl_dma_rd
   logic [OUTSTANDING_BITS-1:0] outstanding;
   logic                        burst_done;
   logic                        ar_load;
+  logic                        ar_pending;
 
-  assign burst_ready = (!m_axi_arvalid || m_axi_arready) &&
+  // The reset is synchronous, so the flop still holds a burst in the first cycle of rst_n low.
+  // Gating the output keeps the interconnect from taking it then.
+  assign m_axi_arvalid = rst_n && ar_pending;
+
+  assign burst_ready = (!ar_pending || m_axi_arready) &&
       (outstanding != OUTSTANDING_BITS'(AXI_MAX_READS));
   assign ar_load = burst_valid && burst_ready;
   assign m_axi_arsize = 3'(BEAT_BITS);
@@ -189,11 +194,11 @@ module msl_dma_rd
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      m_axi_arvalid <= 1'b0;
+      ar_pending <= 1'b0;
     end else if (ar_load) begin
-      m_axi_arvalid <= 1'b1;
+      ar_pending <= 1'b1;
     end else if (m_axi_arready) begin
-      m_axi_arvalid <= 1'b0;
+      ar_pending <= 1'b0;
     end
   end
 
@@ -219,7 +224,7 @@ module msl_dma_rd
   // waits until the last of them has left the AR channel, so no read of the set follows.
   assign kill_pending = (split_busy && func_hit(
       kill_funcs, split_tag.func
-  )) || (m_axi_arvalid && func_hit(
+  )) || (ar_pending && func_hit(
       kill_funcs, m_axi_aruser
   ));
 

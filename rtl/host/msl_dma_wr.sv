@@ -164,6 +164,7 @@ module msl_dma_wr
   logic          [                 NUM_IDS-1:0] id_full;
   logic                                         burst_done;
   logic                                         aw_load;
+  logic                                         aw_pending;
   logic                                         record_valid;
   logic                                         record_ready;
   burst_record_t                                record;
@@ -173,7 +174,10 @@ module msl_dma_wr
   logic          [$clog2(AXI_MAX_WRITES+1)-1:0] record_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign burst_ready = (!m_axi_awvalid || m_axi_awready) &&
+  // The reset is synchronous, so the flop still holds a burst in the first cycle of rst_n low
+  assign m_axi_awvalid = rst_n && aw_pending;
+
+  assign burst_ready = (!aw_pending || m_axi_awready) &&
       (outstanding != OUTSTANDING_BITS'(AXI_MAX_WRITES)) && !id_full[split_tag.id];
   assign aw_load = burst_valid && burst_ready;
   assign m_axi_awsize = 3'(BEAT_BITS);
@@ -181,11 +185,11 @@ module msl_dma_wr
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      m_axi_awvalid <= 1'b0;
+      aw_pending <= 1'b0;
     end else if (aw_load) begin
-      m_axi_awvalid <= 1'b1;
+      aw_pending <= 1'b1;
     end else if (m_axi_awready) begin
-      m_axi_awvalid <= 1'b0;
+      aw_pending <= 1'b0;
     end
   end
 

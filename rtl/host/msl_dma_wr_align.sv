@@ -177,15 +177,19 @@ module msl_dma_wr_align
     end
   end
 
-  assign formed_take = formed_valid && (!m_axi_wvalid || m_axi_wready);
+  logic w_pending;
+
+  // The reset is synchronous, so the flop still holds a beat in the first cycle of rst_n low
+  assign m_axi_wvalid = rst_n && w_pending;
+  assign formed_take  = formed_valid && (!w_pending || m_axi_wready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      m_axi_wvalid <= 1'b0;
+      w_pending <= 1'b0;
     end else if (formed_take) begin
-      m_axi_wvalid <= 1'b1;
+      w_pending <= 1'b1;
     end else if (m_axi_wready) begin
-      m_axi_wvalid <= 1'b0;
+      w_pending <= 1'b0;
     end
   end
 

@@ -35,9 +35,10 @@ module msl_entropy
   // The buffer is emptied and cleared in the cycle after tamper is first high. Tamper is
   // registered first because every port of a unit gets half the period, so no path may run
   // from it to entropy_ready or out.valid. Words arriving while tamper stays high are buffered
-  // again, because inline-key jobs still run.
+  // again, because inline-key jobs still run. The reset is synchronous, so entropy_ready is
+  // gated with rst_n to keep a word from being taken in the first cycle of reset.
   assign flush = tamper_in && !tamper_seen;
-  assign entropy_ready = running && !flush && (count != CNT_BITS'(DEPTH));
+  assign entropy_ready = rst_n && running && !flush && (count != CNT_BITS'(DEPTH));
   assign out.valid = running && !flush && (count != '0);
   assign out.data = words[rd_ptr];
   assign push = entropy_valid && entropy_ready;

@@ -455,6 +455,20 @@ module tb_dma;
              fn_worst, fn_sets);
   endtask
 
+  // Fresh memory and client models for the traffic after a block reset
+  task automatic renew_models();
+    mem = new(axi, rng, rep);
+    desc = new("desc_rd", desc_rd, mem, rng, rep);
+    stage = new("stage_rd", stage_rd, mem, rng, rep);
+    cpl = new("cpl_wr", cpl_wr, mem, rng, rep);
+    cpl.answers_voided = 1;
+    unload = new("unload_wr", unload_wr, mem, rng, rep);
+  endtask
+
+  function automatic bit axi_handshake_open();
+    return axi.arvalid || axi.awvalid || axi.wvalid || axi.rready || axi.bready;
+  endfunction
+
   // BLOCK RESET IN MID-TRAFFIC
   // rst_n falls with reads and writes outstanding. Every AXI valid and ready
   // is low while it is low, and traffic offered in the first cycle after it
@@ -472,18 +486,11 @@ module tb_dma;
     $display("rst_n falls with %0d reads and %0d writes outstanding", mem.reads_open,
              mem.writes_open);
 
-    mem = new(axi, rng, rep);
-    desc = new("desc_rd", desc_rd, mem, rng, rep);
-    stage = new("stage_rd", stage_rd, mem, rng, rep);
-    cpl = new("cpl_wr", cpl_wr, mem, rng, rep);
-    cpl.answers_voided = 1;
-    unload = new("unload_wr", unload_wr, mem, rng, rep);
+    renew_models();
     rst_n = 1'b0;
     repeat (3) begin
       tick();
-      if (axi.arvalid || axi.awvalid || axi.wvalid || axi.rready || axi.bready) begin
-        rep.fail("AXI valid or ready high during rst_n");
-      end
+      if (axi_handshake_open()) rep.fail("AXI valid or ready high during rst_n");
       if (desc_rd.req_ready || stage_rd.req_ready || cpl_wr.req_ready || unload_wr.req_ready ||
           desc_rd.data_valid || stage_rd.data_valid || cpl_wr.rsp_valid || unload_wr.rsp_valid) begin
         rep.fail("client ready or valid high during rst_n");
@@ -507,6 +514,61 @@ module tb_dma;
                stage.requests_done,
                unload.requests_done
                ));
+    end
+  endtask
+
+  // BLOCK RESET AGAINST A HELD VALID
+  // The memory holds AR, AW or W ready low until the valid shows. Then rst_n falls just after
+  // a clock edge, as from the chip's reset synchronizer, and the memory raises every ready in
+  // that cycle. Nothing may be taken in it, and the fresh models would report a burst or beat
+  // that was.
+  task automatic case_reset_held();
+    string channels[3] = '{"AR", "AW", "W"};
+    /*verilator unroll_disable*/
+    for (int channel = 0; channel < 3; channel++) begin
+      int waited = 0;
+      bit held = 0;
+      mem.ar_ready_pct = (channel == 0) ? 0 : 100;
+      mem.aw_ready_pct = (channel == 1) ? 0 : 100;
+      mem.w_ready_pct  = (channel == 2) ? 0 : 100;
+      if (channel == 0) stage.pending.push_back(make_field(rng.range(1, 8), rng.range(0, 63), 0));
+      else cpl.pending.push_back(make_raw(CPL_BYTES, rng.range(0, 63)));
+      while (!held && waited < 500) begin
+        tick();
+        waited++;
+        held = (channel == 0) ? axi.arvalid : ((channel == 1) ? axi.awvalid : axi.wvalid);
+      end
+      if (!held) rep.fail($sformatf("%s valid never shown against a low ready", channels[channel]));
+      run(3);
+
+      renew_models();
+      mem.ar_ready_pct = 100;
+      mem.aw_ready_pct = 100;
+      mem.w_ready_pct  = 100;
+      @(posedge clk);
+      #1;
+      rst_n = 1'b0;
+      tick();
+      if (axi_handshake_open()) begin
+        rep.fail($sformatf(
+                 "%s held: AXI valid or ready high in the first cycle of rst_n low", channels[channel]
+                 ));
+      end
+      run(2);
+      rst_n = 1'b1;
+
+      /*verilator unroll_disable*/
+      for (int n = 0; n < 10; n++) begin
+        desc.pending.push_back(make_raw(DESC_BYTES, rng.range(0, 63)));
+        cpl.pending.push_back(make_raw(CPL_BYTES, rng.range(0, 63)));
+        stage.pending.push_back(make_field(rng.range(1, 8), rng.range(0, 63), 0));
+        unload.pending.push_back(make_field(rng.range(1, 8), rng.range(0, 63), 0));
+      end
+      drain(50000);
+      if (desc.requests_done != 10 || cpl.requests_done != 10 || stage.requests_done != 10 ||
+          unload.requests_done != 10) begin
+        rep.fail($sformatf("%s held: traffic after rst_n did not complete", channels[channel]));
+      end
     end
   endtask
 
@@ -630,6 +692,7 @@ module tb_dma;
       "flr_set":      case_flr_set();
       "flr_set_pf":   case_flr_set_pf();
       "reset_mid":    case_reset_mid();
+      "reset_held":   case_reset_held();
       "outstanding":  case_outstanding();
       default:        rep.fail($sformatf("unknown case %s", case_name));
     endcase

@@ -163,6 +163,45 @@ module tb_entropy;
       tamper = 1'b0;
       verdict("entropy_tamper", errors == errors_at_start, "flush or clearing");
     end
+
+    // Reset falls just after a clock edge with room in the buffer and a word offered. A ready
+    // in that cycle would take the word into a buffer that the reset then empties.
+    begin
+      int errors_at_start = errors;
+      source_pct = 100;
+      sink_pct   = 0;
+      tick(40);
+      source_pct = 0;
+      sink_pct   = 100;
+      tick(6);
+      sink_pct = 0;
+      tick(2);
+      if (sent.size() == 0 || sent.size() >= DEPTH) fail("buffer not partly full before the reset");
+      @(posedge clk);
+      #1;
+      rst_n = 1'b0;
+      entropy_valid = 1'b1;
+      entropy_data = next_word;
+      #1;
+      if (entropy_ready) fail("entropy_ready high in the first cycle of rst_n low");
+      @(negedge clk);
+      #1;
+      if (entropy_ready) fail("entropy_ready high in the first cycle of rst_n low");
+      @(negedge clk);
+      @(negedge clk);
+      rst_n = 1'b1;
+      sent.delete();
+      entropy_valid = 1'b0;
+      taken = 1'b0;
+      source_pct = 60;
+      sink_pct = 50;
+      tick(200);
+      source_pct = 0;
+      sink_pct = 100;
+      tick(60);
+      if (sent.size() != 0) fail("words lost after the reset");
+      verdict("entropy_reset_held", errors == errors_at_start, "ready in reset or loss after it");
+    end
     $finish;
   end
 
