@@ -123,6 +123,7 @@ module msl_dispatch
   slot_t stage_ld_slot;
   logic [8:0] stage_ld_word;
   logic [63:0] stage_ld_data;
+  gen_t stage_ld_gen;
   logic stage_ld_commit;
   logic stage_ld_cancel;
   logic unl_ld_req;
@@ -131,6 +132,7 @@ module msl_dispatch
   slot_t unl_ld_slot;
   logic [8:0] unl_ld_word;
   logic [63:0] unl_ld_data;
+  gen_t unl_ld_gen;
   logic unl_ld_commit;
   logic unl_ld_cancel;
 
@@ -393,6 +395,7 @@ module msl_dispatch
       .ld_slot      (stage_ld_slot),
       .ld_word      (stage_ld_word),
       .ld_data      (stage_ld_data),
+      .ld_gen       (stage_ld_gen),
       .ld_commit    (stage_ld_commit),
       .ld_cancel    (stage_ld_cancel),
       .ld_done      (key.ld_done && !unl_ld_own),
@@ -508,6 +511,7 @@ module msl_dispatch
       .ld_slot      (unl_ld_slot),
       .ld_word      (unl_ld_word),
       .ld_data      (unl_ld_data),
+      .ld_gen       (unl_ld_gen),
       .ld_commit    (unl_ld_commit),
       .ld_cancel    (unl_ld_cancel),
       .ld_done      (key.ld_done && unl_ld_own),
@@ -530,6 +534,7 @@ module msl_dispatch
   assign key.ld_slot = unl_ld_own ? unl_ld_slot : stage_ld_slot;
   assign key.ld_word = unl_ld_own ? unl_ld_word : stage_ld_word;
   assign key.ld_data = unl_ld_own ? unl_ld_data : stage_ld_data;
+  assign key.ld_gen = unl_ld_own ? unl_ld_gen : stage_ld_gen;
   assign key.ld_commit = unl_ld_own ? unl_ld_commit : stage_ld_commit;
   assign key.ld_cancel = unl_ld_own ? unl_ld_cancel : stage_ld_cancel;
 

@@ -58,6 +58,7 @@ module msl_dispatch_stage
     output slot_t        ld_slot,
     output logic  [ 8:0] ld_word,
     output logic  [63:0] ld_data,
+    output gen_t         ld_gen,
     output logic         ld_commit,
     output logic         ld_cancel,
     input  logic         ld_done,
@@ -549,6 +550,7 @@ module msl_dispatch_stage
   end
 
   assign ld_slot   = job.slot;
+  assign ld_gen    = job.gen;
 
   // ENTROPY
   assign ent_ready = (state == S_ENTROPY) && !abort && (ent_left != '0);

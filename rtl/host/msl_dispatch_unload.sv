@@ -48,6 +48,7 @@ module msl_dispatch_unload
     output slot_t        ld_slot,
     output logic  [ 8:0] ld_word,
     output logic  [63:0] ld_data,
+    output gen_t         ld_gen,
     output logic         ld_commit,
     output logic         ld_cancel,
     input  logic         ld_done,
@@ -343,7 +344,7 @@ module msl_dispatch_unload
   assign issue_valid = wr_req_valid && wr_req_ready;
 
   logic unused_job_fields;
-  assign unused_job_fields = ^{job.tag, job.op, job.key_in_slot, job.gen, job.in_addr, word_index[6:3],
+  assign unused_job_fields = ^{job.tag, job.op, job.key_in_slot, job.in_addr, word_index[6:3],
       next_place.modulus, next_place.bound_row};
 
   assign wr_data_valid = (state == U_DATA) && (zero_words || buffer_full[send_slot]);
@@ -378,6 +379,7 @@ module msl_dispatch_unload
       || (state == U_SLOT_WAIT);
   assign ld_valid = ((state == U_SLOT_DATA) && buffer_full[send_slot]) || (state == U_SLOT_CANCEL);
   assign ld_slot = job.slot;
+  assign ld_gen = job.gen;
   assign ld_word = (state == U_SLOT_CANCEL) ? '0 : slot_word;
   assign ld_data = (state == U_SLOT_CANCEL) ? '0 : buffer[send_slot][slot_word[2:0]];
   assign ld_commit = (state == U_SLOT_DATA) && (slot_word == slot_last);

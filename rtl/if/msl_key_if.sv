@@ -38,10 +38,11 @@ interface msl_key_if;
   slot_t ld_slot;
   logic [8:0] ld_word;
   logic [63:0] ld_data;
+  logic [15:0] ld_gen;  // slot generation given by the load's reservation
   logic ld_commit;  // with ld_valid: last word, make the slot valid
   logic ld_cancel;  // with ld_valid: release the reservation unwritten
   logic ld_done;  // pulse after commit or cancel
-  logic ld_revoked;  // with ld_done: the reservation was cancelled by zeroize, FLR or tamper
+  logic ld_revoked;  // with ld_done: the slot no longer held this load's reservation
 
   modport dispatch(
       input slot_valid,
@@ -73,6 +74,7 @@ interface msl_key_if;
       output ld_slot,
       output ld_word,
       output ld_data,
+      output ld_gen,
       output ld_commit,
       output ld_cancel,
       input ld_done,
@@ -108,6 +110,7 @@ interface msl_key_if;
       input ld_slot,
       input ld_word,
       input ld_data,
+      input ld_gen,
       input ld_commit,
       input ld_cancel,
       output ld_done,

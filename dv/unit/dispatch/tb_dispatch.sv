@@ -117,6 +117,7 @@ module tb_dispatch #(
   assign key_store.ld_slot = bench_keys ? bench_ld_slot : key.ld_slot;
   assign key_store.ld_word = bench_keys ? bench_ld_word : key.ld_word;
   assign key_store.ld_data = bench_keys ? bench_ld_data : key.ld_data;
+  assign key_store.ld_gen = bench_keys ? key_store.slot_gen[bench_ld_slot] : key.ld_gen;
   assign key_store.ld_commit = bench_keys ? bench_ld_commit : key.ld_commit;
   assign key_store.ld_cancel = bench_keys ? 1'b0 : key.ld_cancel;
   assign key.ld_ready = !bench_keys && key_store.ld_ready;
