@@ -35,6 +35,7 @@ module msl_keystore_formal
     input slot_t                     ld_slot,
     input logic      [          8:0] ld_word,
     input logic      [          1:0] ld_data,    // the bits kept by the RAM stand-in
+    input logic      [         15:0] ld_gen,
     input logic                      ld_commit,
     input logic                      ld_cancel,
 
@@ -88,6 +89,7 @@ module msl_keystore_formal
   assign key.ld_slot   = ld_slot;
   assign key.ld_word   = ld_word;
   assign key.ld_data   = 64'(ld_data);
+  assign key.ld_gen    = ld_gen;
   assign key.ld_commit = ld_commit;
   assign key.ld_cancel = ld_cancel;
 
@@ -122,13 +124,21 @@ module msl_keystore_formal
 
   // LOAD PROTOCOL
   // Words go only to a slot that this port reserved and has not closed, one
-  // load at a time. The words of one row arrive together, so the watched row
-  // is not written again in a load once another row has followed it.
+  // load at a time, with any generation. A slot can have several loads open,
+  // because a load cancelled by a zeroization runs on while the slot is
+  // reserved again. The slot's live load is the one its latest reservation
+  // started, until it closes or the slot is zeroized, and only its beats may
+  // reach the slot. The words of one row of the live load arrive together, so
+  // the watched row is not written again in a load once another row has
+  // followed it.
   logic                  rsv_take;
   logic                  ld_beat;
+  logic                  ld_live;
   logic                  ld_word_beat;
   logic                  ld_close;
-  logic  [NUM_SLOTS-1:0] load_open;
+  logic  [NUM_SLOTS-1:0] live_open;
+  logic  [         15:0] live_gen      [NUM_SLOTS];
+  logic  [          1:0] loads_open    [NUM_SLOTS];
   logic                  load_active;
   slot_t                 load_slot;
   logic                  watch_hit;
@@ -137,20 +147,39 @@ module msl_keystore_formal
 
   assign rsv_take = key.rsv_ready && key.rsv_ok;
   assign ld_beat = ld_valid && key.ld_ready;
-  assign ld_word_beat = ld_beat && !ld_cancel;
+  assign ld_live = live_open[ld_slot] && (ld_gen == live_gen[ld_slot]) && !u_keystore.zero_now[ld_slot];
+  assign ld_word_beat = ld_beat && ld_live && !ld_cancel;
   assign ld_close = ld_beat && (ld_cancel || ld_commit);
   assign watch_hit = (ld_slot == watch_slot) && (ld_word[8:3] == watch_row);
 
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_load
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        live_open[s]  <= 1'b0;
+        live_gen[s]   <= '0;
+        loads_open[s] <= '0;
+      end else begin
+        if (u_keystore.zero_now[s]) begin
+          live_open[s] <= 1'b0;
+        end else if (rsv_take && rsv_slot == slot_t'(s)) begin
+          live_open[s] <= 1'b1;
+          live_gen[s]  <= key.rsv_gen;
+        end else if (ld_close && ld_live && ld_slot == slot_t'(s)) begin
+          live_open[s] <= 1'b0;
+        end
+        loads_open[s] <= loads_open[s] + 2'(rsv_take && rsv_slot == slot_t'(s))
+            - 2'(ld_close && ld_slot == slot_t'(s));
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      load_open     <= '0;
       load_active   <= 1'b0;
       load_slot     <= '0;
       watch_written <= 1'b0;
       watch_left    <= 1'b0;
     end else begin
-      if (ld_close) load_open[ld_slot] <= 1'b0;
-      if (rsv_take) load_open[rsv_slot] <= 1'b1;
       if (ld_close) load_active <= 1'b0;
       else if (ld_beat) load_active <= 1'b1;
       if (ld_beat) load_slot <= ld_slot;
@@ -166,12 +195,13 @@ module msl_keystore_formal
   end
 
   always_comb begin
+    if (rsv_take) assume (loads_open[rsv_slot] != '1);
     if (ld_valid) begin
-      assume (load_open[ld_slot]);
+      assume (loads_open[ld_slot] != '0);
       assume (ld_word < 9'(SLOT_WORDS));
       assume (!(ld_commit && ld_cancel));
       if (load_active) assume (ld_slot == load_slot);
-      if (watch_hit && !ld_cancel) assume (!watch_left);
+      if (ld_live && watch_hit && !ld_cancel) assume (!watch_left);
     end
   end
 
@@ -356,7 +386,21 @@ module msl_keystore_formal
       if (key.row_valid && !copy_spoiled && copy_slot == watch_slot && key.row_index == watch_row) begin
         row_data_of_slot : assert (key.row_data == watch_data);
       end
+      if (u_keystore.load_write) begin
+        load_write_of_live_load :
+        assert (key.slot_loading[u_keystore.buf_slot] &&
+                key.slot_gen[u_keystore.buf_slot] == u_keystore.buf_gen);
+      end
     end
+  end
+
+  // A close of a load that no longer holds its slot is answered revoked in the next cycle
+  logic refused_close_q;
+
+  always_ff @(posedge clk) refused_close_q <= rst_n && ld_close && !ld_live;
+
+  always_comb begin
+    if (rst_n && refused_close_q) refused_close_revoked : assert (key.ld_done && key.ld_revoked);
   end
 
   // REACH

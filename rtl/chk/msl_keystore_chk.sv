@@ -14,6 +14,7 @@ module msl_keystore_chk
     input logic                            row_valid,
     input logic      [          7:0][63:0] row_data,
     input logic                            ld_done,
+    input logic                            ld_revoked,
     input logic                            fn_valid,
     input logic      [NUM_FUNCS-1:0]       fn_funcs,
     input logic      [NUM_FUNCS-1:0]       fn_flr,
@@ -22,11 +23,13 @@ module msl_keystore_chk
     input logic      [NUM_FUNCS-1:0]       slot_owner  [NUM_SLOTS],
     input logic                            rsv_ok,
     input slot_t                           rsv_slot,
+    input logic      [         15:0]       rsv_gen,
     input logic                            sweep_write,
     input slot_t                           sweep_slot,
     input logic      [          3:0]       sweep_row,
     input logic                            load_write,
     input slot_t                           load_slot,
+    input logic      [         15:0]       load_gen,
     input logic      [NUM_SLOTS-1:0]       zero_now,
     input key_type_t                       slot_type   [NUM_SLOTS],
     input logic      [         15:0]       slot_gen    [NUM_SLOTS],
@@ -43,6 +46,8 @@ module msl_keystore_chk
     input slot_t                           ld_slot,
     input logic      [          8:0]       ld_word,
     input logic      [         63:0]       ld_data,
+    input logic      [         15:0]       ld_gen,
+    input logic                            ld_commit,
     input logic                            ld_cancel
 );
 
@@ -235,9 +240,50 @@ module msl_keystore_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       row_valid && row_last && copy_spoiled |-> cp_revoked);
 
+  // LOAD GENERATIONS
+  // A slot's load is the one that its latest reservation started, with the
+  // generation given then, until the load closes or the slot is zeroized. A
+  // beat of any other load, such as one cancelled by an FLR that runs on while
+  // the slot is reserved again, must leave the slot alone.
+  logic                 ld_beat;
+  logic                 beat_live;
+  logic [NUM_SLOTS-1:0] live_open;
+  logic [         15:0] live_gen  [NUM_SLOTS];
+
+  assign ld_beat   = ld_valid && ld_ready;
+  assign beat_live = live_open[ld_slot] && (ld_gen == live_gen[ld_slot]) && !zero_now[ld_slot];
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_live
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        live_open[s] <= 1'b0;
+        live_gen[s]  <= '0;
+      end else if (zero_now[s]) begin
+        live_open[s] <= 1'b0;
+      end else if (rsv_ready && rsv_ok && (rsv_slot == slot_t'(s))) begin
+        live_open[s] <= 1'b1;
+        live_gen[s]  <= rsv_gen;
+      end else if (ld_beat && beat_live && (ld_slot == slot_t'(s)) && (ld_commit || ld_cancel)) begin
+        live_open[s] <= 1'b0;
+      end
+    end
+  end
+
+  load_write_of_live_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_write |-> slot_loading[load_slot] && (slot_gen[load_slot] == load_gen));
+
+  refused_close_revoked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ld_beat && !beat_live && (ld_commit || ld_cancel) |=> ld_done && ld_revoked);
+
+  refused_beat_beside_new_load :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ld_beat && !beat_live && live_open[ld_slot] && !ld_cancel);
+
   // ROW CONTENTS
   // Expected slot contents from the load port: zeros from the reservation on,
-  // then the words loaded. A row of a clean copy must match them.
+  // then the words of the slot's load. A row of a clean copy must match them.
   localparam int unsigned SLOT_ROWS = SLOT_WORDS / 8;
 
   logic [7:0][63:0] expected[NUM_SLOTS][SLOT_ROWS];
@@ -248,7 +294,7 @@ module msl_keystore_chk
         for (int r = 0; r < SLOT_ROWS; r++) expected[s][r] <= '0;
       end
     end else begin
-      if (ld_valid && ld_ready && !ld_cancel && (ld_word < 9'(SLOT_WORDS))) begin
+      if (ld_beat && beat_live && !ld_cancel && (ld_word < 9'(SLOT_WORDS))) begin
         expected[ld_slot][ld_word[8:3]][ld_word[2:0]] <= ld_data;
       end
       if (rsv_ready && rsv_ok) begin
@@ -277,6 +323,7 @@ bind msl_keystore msl_keystore_chk u_msl_keystore_chk (
     .row_valid   (key.row_valid),
     .row_data    (key.row_data),
     .ld_done     (key.ld_done),
+    .ld_revoked  (key.ld_revoked),
     .fn_valid    (fnrst.valid),
     .fn_funcs    (fnrst.funcs),
     .fn_flr      (fnrst.flr),
@@ -285,11 +332,13 @@ bind msl_keystore msl_keystore_chk u_msl_keystore_chk (
     .slot_owner  (slot_owner),
     .rsv_ok      (key.rsv_ok),
     .rsv_slot    (key.rsv_slot),
+    .rsv_gen     (key.rsv_gen),
     .sweep_write (sweep_write),
     .sweep_slot  (sweep_slot),
     .sweep_row   (sweep_row),
     .load_write  (load_write),
     .load_slot   (buf_slot),
+    .load_gen    (buf_gen),
     .zero_now    (zero_now),
     .slot_type   (slot_type),
     .slot_gen    (slot_gen),
@@ -306,5 +355,7 @@ bind msl_keystore msl_keystore_chk u_msl_keystore_chk (
     .ld_slot     (key.ld_slot),
     .ld_word     (key.ld_word),
     .ld_data     (key.ld_data),
+    .ld_gen      (key.ld_gen),
+    .ld_commit   (key.ld_commit),
     .ld_cancel   (key.ld_cancel)
 );

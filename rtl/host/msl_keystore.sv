@@ -37,7 +37,6 @@ module msl_keystore
   // SLOT STATE
   logic [NUM_SLOTS-1:0] slot_valid;
   logic [NUM_SLOTS-1:0] slot_loading;
-  logic [NUM_SLOTS-1:0] slot_revoked;  // reservation cancelled, load not yet closed
   logic [NUM_SLOTS-1:0] zero_mark;  // rows still to be cleared
   key_type_t slot_type[NUM_SLOTS];
   logic [NUM_FUNCS-1:0] slot_owner[NUM_SLOTS];
@@ -76,11 +75,14 @@ module msl_keystore
 
   // LOAD
   logic                        ld_beat;
+  logic                        ld_live;
   logic                        ld_word_beat;
   logic                        ld_cancel_beat;
+  logic                        ld_refused_close;
   row_t                        ld_row;
   logic                        buf_valid;
   slot_t                       buf_slot;
+  gen_t                        buf_gen;
   row_t                        buf_row;
   row_words_t                  buf_data;
   row_words_t                  buf_base;
@@ -92,8 +94,6 @@ module msl_keystore
   logic                        commit_ok;
   logic                        commit_write;
   logic                        load_write;
-  logic                        load_close;
-  slot_t                       close_slot;
 
   // RESERVE
   logic                        rsv_free;
@@ -254,8 +254,7 @@ module msl_keystore
   end
 
   // RESERVE
-  assign rsv_free = !slot_valid[key.rsv_slot] && !slot_loading[key.rsv_slot]
-      && !slot_revoked[key.rsv_slot] && !tamper;
+  assign rsv_free = !slot_valid[key.rsv_slot] && !slot_loading[key.rsv_slot] && !tamper;
   assign key.rsv_ready = key.rsv_valid && !zero_mark[key.rsv_slot] && !zero_now[key.rsv_slot];
   assign key.rsv_ok = rsv_free;
   assign key.rsv_gen = slot_gen[key.rsv_slot] + gen_t'(rsv_free);
@@ -265,26 +264,32 @@ module msl_keystore
   // Words of one row must arrive together: the row buffer is written out
   // whole when a word of another row arrives or at the commit, because the
   // macros have no write mask and an empty slot holds zeros.
+  // A beat belongs to the slot's load only while the slot is LOADING with the
+  // generation that the load's reservation gave. A load cancelled by a
+  // zeroization keeps sending after the slot has been reserved again, so its
+  // beats are told apart by generation and dropped without touching the buffer.
   assign key.ld_ready = !sweep_write && !commit_pending;
   assign ld_beat = key.ld_valid && key.ld_ready;
-  assign ld_cancel_beat = ld_beat && key.ld_cancel;
-  assign ld_word_beat = ld_beat && !key.ld_cancel;
+  assign ld_live = slot_loading[key.ld_slot] && (slot_gen[key.ld_slot] == key.ld_gen)
+      && !zero_now[key.ld_slot];
+  assign ld_cancel_beat = ld_beat && ld_live && key.ld_cancel;
+  assign ld_word_beat = ld_beat && ld_live && !key.ld_cancel;
+  assign ld_refused_close = ld_beat && !ld_live && (key.ld_commit || key.ld_cancel);
   assign ld_row = key.ld_word[8:3];
-  assign buf_live = slot_loading[buf_slot] && !slot_revoked[buf_slot] && !zero_now[buf_slot];
+  assign buf_live = slot_loading[buf_slot] && (slot_gen[buf_slot] == buf_gen) && !zero_now[buf_slot];
   assign flush_needed = buf_valid && ((buf_slot != key.ld_slot) || (buf_row != ld_row));
   assign flush_write = ld_word_beat && flush_needed && buf_live;
   assign commit_exec = commit_pending && !sweep_write;
   assign commit_ok = buf_live && !tamper;
   assign commit_write = commit_exec && commit_ok;
   assign load_write = flush_write || commit_write;
-  assign load_close = ld_cancel_beat || commit_exec;
-  assign close_slot = ld_cancel_beat ? key.ld_slot : buf_slot;
   assign buf_base = (flush_needed || !buf_valid) ? '0 : buf_data;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       buf_valid      <= 1'b0;
       buf_slot       <= '0;
+      buf_gen        <= '0;
       buf_row        <= '0;
       buf_data       <= '0;
       commit_pending <= 1'b0;
@@ -293,15 +298,17 @@ module msl_keystore
     end else begin
       key.ld_done    <= 1'b0;
       key.ld_revoked <= 1'b0;
-      if (ld_cancel_beat) begin
-        buf_valid <= 1'b0;
-        buf_data <= '0;
+      if (ld_refused_close) begin
+        key.ld_done    <= 1'b1;
+        key.ld_revoked <= 1'b1;
+      end else if (ld_cancel_beat) begin
+        buf_valid   <= 1'b0;
+        buf_data    <= '0;
         key.ld_done <= 1'b1;
-        key.ld_revoked <= slot_revoked[key.ld_slot] || !slot_loading[key.ld_slot]
-            || zero_now[key.ld_slot];
       end else if (ld_word_beat) begin
         buf_valid                  <= 1'b1;
         buf_slot                   <= key.ld_slot;
+        buf_gen                    <= key.ld_gen;
         buf_row                    <= ld_row;
         buf_data                   <= buf_base;
         buf_data[key.ld_word[2:0]] <= key.ld_data;
@@ -325,7 +332,6 @@ module msl_keystore
       if (!rst_n) begin
         slot_valid[s]   <= 1'b0;
         slot_loading[s] <= 1'b0;
-        slot_revoked[s] <= 1'b0;
         zero_mark[s]    <= 1'b1;
         slot_type[s]    <= KEY_NONE;
         slot_owner[s]   <= '0;
@@ -334,7 +340,6 @@ module msl_keystore
         if (zero_now[s]) begin
           slot_valid[s]   <= 1'b0;
           slot_loading[s] <= 1'b0;
-          slot_revoked[s] <= slot_loading[s] || slot_revoked[s];
           zero_mark[s]    <= 1'b1;
           slot_type[s]    <= KEY_NONE;
           slot_owner[s]   <= '0;
@@ -354,7 +359,6 @@ module msl_keystore
           if (ld_cancel_beat && (key.ld_slot == slot_t'(s))) slot_loading[s] <= 1'b0;
           if (sweep_clear && (sweep_slot == slot_t'(s))) zero_mark[s] <= 1'b0;
         end
-        if (load_close && (close_slot == slot_t'(s))) slot_revoked[s] <= 1'b0;
       end
     end
   end

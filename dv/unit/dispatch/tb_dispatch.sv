@@ -820,5 +820,6 @@ module tb_dispatch #(
   `include "tb_dispatch_cases.svh"
   `include "tb_dispatch_rsa_load.svh"
   `include "tb_dispatch_sets.svh"
+  `include "tb_keystore_cases.svh"
 
 endmodule

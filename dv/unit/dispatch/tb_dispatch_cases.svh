@@ -1483,7 +1483,7 @@
   // inlines a task into its caller, so one process calling every case would
   // compile as one very large function.
   localparam int unsigned DISPATCH_CASES = 20;
-  localparam string CASE_NAMES[26] = '{
+  localparam string CASE_NAMES[28] = '{
       "decode_order",
       "key_load",
       "early_end",
@@ -1509,7 +1509,9 @@
       "zeroize_time",
       "copy_back_to_back",
       "key_sets",
-      "key_set_commands"
+      "key_set_commands",
+      "flr_reload",
+      "flr_reload_cancel"
   };
 
   int case_turn = -1;

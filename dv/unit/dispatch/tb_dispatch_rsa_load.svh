@@ -156,7 +156,6 @@
   task automatic expect_slot_empty(input slot_t slot, input string what);
     wait_cycles(600);
     check(!key.slot_valid[slot] && !key.slot_loading[slot], $sformatf("%s: slot %0d not empty", what, slot));
-    check(!u_keystore.slot_revoked[slot], $sformatf("%s: reservation of slot %0d not closed", what, slot));
   endtask
 
   // No key word is left in any context once the dispatcher is idle
