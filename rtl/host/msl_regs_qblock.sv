@@ -73,7 +73,9 @@ module msl_regs_qblock
   assign doorbell_bad = (out_of_range_bits != '0);
   assign bind_differs = (write_data[FUNC_BITS-1:0] != bind_func);
 
-  // Ignored part of a base or CONFIG write
+  // Ignored part of a base or CONFIG write. A size outside the legal range
+  // is refused in every state, so it sets CFG_IGNORED even when it equals
+  // the current size.
   always_comb begin
     case (write_reg)
       REG_SQ_BASE_LO: differs = (write_data[31:6] != sq_base_lo);
@@ -126,7 +128,7 @@ module msl_regs_qblock
               cq_head        <= '0;
               doorbell_error <= 1'b0;
               ring_reset     <= 1'b1;
-            end else if (differs) begin
+            end else if (!log2_legal || differs) begin
               cfg_ignored <= 1'b1;
             end
           end

@@ -1035,6 +1035,50 @@ module tb_regs;
     verdict("regs_set_budget");
   endtask
 
+  // ILLEGAL SIZES ON A QUEUE FRESH FROM RESET
+  // LOG2_SIZE 0 equals the reset value, yet an out-of-range size is refused
+  // on its own rule and sets CFG_IGNORED, while IRQ_ENABLE and ENABLE take
+  // effect. The same holds once the queue is enabled with its size still 0.
+  task automatic test_illegal_size_after_reset();
+    int count_before;
+    int sizes[4] = '{0, 1, 13, 15};
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    count_before = ring_reset_count[6];
+
+    write_reg(0, qoff(6, CONFIG), 32'h0000_0200);
+    expect_reg(0, qoff(6, CONFIG), 32'h0000_0200, "CONFIG 0x200 after reset");
+    expect_reg(0, qoff(6, STATUS), {8'd7, 3'b0, 5'b00101, 4'b0, 12'd18},
+               "CFG_IGNORED for LOG2_SIZE 0 after reset");
+    write_reg(0, qoff(6, STATUS), 32'h0004_0000);
+    expect_reg(0, qoff(6, STATUS), {8'd7, 3'b0, 5'b00001, 4'b0, 12'd18},
+               "CFG_IGNORED cleared after reset");
+
+    foreach (sizes[i]) begin
+      write_reg(0, qoff(6, CONFIG), 32'h0000_0000 | 32'(sizes[i]));
+      expect_reg(0, qoff(6, STATUS), {8'd7, 3'b0, 5'b00101, 4'b0, 12'd18}, $sformatf(
+                 "CFG_IGNORED for LOG2_SIZE %0d on a quiet queue", sizes[i]));
+      write_reg(0, qoff(6, STATUS), 32'h0004_0000);
+    end
+
+    // Enabled with the size still 0
+    write_reg(0, qoff(6, CONFIG), 32'h0000_0100);
+    write_reg(0, qoff(6, STATUS), 32'h0004_0000);
+    write_reg(0, qoff(6, CONFIG), 32'h0000_0100);
+    expect_reg(0, qoff(6, CONFIG), 32'h0000_0100, "CONFIG enabled with LOG2_SIZE 0");
+    expect_reg(0, qoff(6, STATUS), {8'd7, 3'b0, 5'b00101, 4'b0, 12'd18},
+               "CFG_IGNORED for LOG2_SIZE 0 on an enabled queue");
+    write_reg(0, qoff(6, STATUS), 32'h0004_0000);
+    write_reg(0, qoff(6, CONFIG), 32'h0000_0000);
+    repeat (2) @(negedge clk);
+    check(ring_reset_count[6] == count_before, "ring_reset for an illegal size after reset");
+    check(qcfg.log2_size[6] == 0, "illegal size stored after reset");
+    verdict("regs_illegal_size_after_reset");
+  endtask
+
   initial begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
       slot_type[s] = KEY_NONE;
@@ -1051,6 +1095,7 @@ module tb_regs;
     test_reset_during_set();
     test_flr_at_reset_end();
     test_set_budget();
+    test_illegal_size_after_reset();
     $finish;
   end
 
