@@ -46,9 +46,10 @@ module msl_qm_progress
   localparam int unsigned WRITE_CYCLES = 8;
 
   // WAITS SEEN
-  // A wait counts the cycles a request, a beat or an owed response has
-  // waited so far, and the cycles the dispatcher has left a job offered or
-  // kept it running.
+  // A wait counts the cycles a request, a completion word or an owed
+  // response has waited so far, and the cycles the dispatcher has left a job
+  // offered or kept it running. A word waits from its request until its
+  // beat, whether or not the writer offers it yet.
   logic [        15:0] req_wait;
   logic [        15:0] data_wait;
   logic [        15:0] rsp_wait;
@@ -56,6 +57,7 @@ module msl_qm_progress
   logic [        15:0] run_age      [NUM_JOBS];
   logic [NUM_JOBS-1:0] running;
   logic [         2:0] owed;
+  logic                words_owed;
   logic                beat_high;
   logic                last_beat;
   logic [        15:0] wait_history;
@@ -85,18 +87,21 @@ module msl_qm_progress
       rsp_wait     <= '0;
       offer_wait   <= '0;
       owed         <= '0;
+      words_owed   <= 1'b0;
       beat_high    <= 1'b0;
       wait_history <= '0;
       job_history  <= '0;
     end else begin
       req_wait     <= step(req_wait, wr_req_valid && !wr_req_ready);
-      data_wait    <= step(data_wait, wr_data_valid && !wr_data_ready);
+      data_wait    <= step(data_wait, words_owed && !(wr_data_valid && wr_data_ready));
       rsp_wait     <= step(rsp_wait, (owed != '0) && !wr_rsp_valid);
       offer_wait   <= step(offer_wait, job_valid && !job_ready);
       owed         <= owed + 3'(last_beat) - 3'(wr_rsp_valid && (owed != '0));
       wait_history <= wait_most;
       job_history  <= job_most;
       if (wr_data_valid && wr_data_ready) beat_high <= !beat_high;
+      if (wr_req_valid && wr_req_ready) words_owed <= 1'b1;
+      else if (last_beat) words_owed <= 1'b0;
     end
   end
 

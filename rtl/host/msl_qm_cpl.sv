@@ -94,12 +94,10 @@ module msl_qm_cpl
   logic                                    reset_served;
   logic                                    reset_wait;
   logic                                    request_q;
-  status_e                                 status_out;
+  logic                                    status_offered;
   logic         [$clog2(MAX_WRITES+1)-1:0] unused_count;
 
-  // TAMPER UNTIL THE STATUS WORD IS TAKEN
-  // The DMA takes the status word only after the completion's AW request is
-  // valid, so a tamper that rises before that request always shows here.
+  // TAMPER UNTIL THE STATUS WORD IS OFFERED
   function automatic status_e tamper_status(input status_e current);
     if (tamper_rise && (current != STS_DESC_ERROR)) return STS_TAMPER;
     return current;
@@ -197,7 +195,7 @@ module msl_qm_cpl
           if (cpl_wr.req_valid && cpl_wr.req_ready) state <= W_WORD_LOW;
           else if (queue_dead) state <= W_IDLE;
         end
-        W_WORD_LOW:  if (cpl_wr.data_ready) state <= W_WORD_HIGH;
+        W_WORD_LOW:  if (cpl_wr.data_valid && cpl_wr.data_ready) state <= W_WORD_HIGH;
         W_WORD_HIGH: if (cpl_wr.data_ready) state <= W_IDLE;
         default:     state <= W_IDLE;
       endcase
@@ -212,7 +210,7 @@ module msl_qm_cpl
       slot   <= entry_slot[entry];
       status <= tamper_status(entry_status[entry]);
       tag    <= entry_tag[entry];
-    end else if (state != W_IDLE) begin
+    end else if ((state != W_IDLE) && !status_offered) begin
       status <= tamper_status(status);
     end
     if (reserve_valid) begin
@@ -242,9 +240,20 @@ module msl_qm_cpl
   assign cpl_wr.req_func = func;
   assign cpl_wr.req_id = AXI_ID_QM;
   assign cpl_wr.req_raw = 1'b1;
-  assign cpl_wr.data_valid = (state == W_WORD_LOW) || (state == W_WORD_HIGH);
-  assign status_out = tamper_status(status);
+  // The DMA raises data_ready for a completion only once the completion's AW
+  // request is valid at the port. The status word is offered the cycle after
+  // data_ready is first seen and held from then on, so it carries every tamper
+  // rise up to that AW request.
+  always_ff @(posedge clk) begin
+    if (!rst_n || (state != W_WORD_LOW)) begin
+      status_offered <= 1'b0;
+    end else if (cpl_wr.data_ready) begin
+      status_offered <= 1'b1;
+    end
+  end
+
+  assign cpl_wr.data_valid = ((state == W_WORD_LOW) && status_offered) || (state == W_WORD_HIGH);
   assign cpl_wr.data = (state == W_WORD_LOW) ?
-      {status_out, 2'b0, queue, 4'b0, head_after, tag} : {7'b0, tail_phase, 56'b0};
+      {status, 2'b0, queue, 4'b0, head_after, tag} : {7'b0, tail_phase, 56'b0};
 
 endmodule

@@ -224,10 +224,12 @@ module msl_qm_table
 
     // An end that left the dispatcher just before tamper rose can still
     // arrive with its own status, so a running job is marked here as well.
+    // A job taken by the dispatcher in the cycle of the rise leaves
+    // ST_DISPATCH before entry_tamper can end it, so it is marked too.
     always_ff @(posedge clk) begin
       if (!rst_n || hit_alloc) begin
         run_tamper[e] <= 1'b0;
-      end else if (tamper_rise && (state[e] == ST_RUN)) begin
+      end else if (tamper_rise && ((state[e] == ST_RUN) || (dispatch_valid && dispatch_entry == job_t'(e)))) begin
         run_tamper[e] <= 1'b1;
       end
     end

@@ -41,6 +41,11 @@ module tb_qm;
   int cycle = 0;
   always @(posedge clk) cycle++;
 
+  // Every posedge block reads the same stamp, and a signal set at a negedge
+  // is first sampled in the cycle of the stamp it reads there
+  int stamp = 0;
+  always @(posedge clk) stamp <= stamp + 1;
+
   // CHECKS
   int    errors = 0;
   string first_error = "";
@@ -73,6 +78,7 @@ module tb_qm;
     int      slot;
     bit      desc_error;
     status_e status;
+    bit      tamper_rule;  // status decided at the write by the tamper rule
   } expect_t;
 
   expect_t pending_cpl  [NUM_QUEUES] [$];  // submitted, completion not yet written
@@ -89,8 +95,11 @@ module tb_qm;
   int      next_tag = 1;
   int      fetch_order  [         $];
 
+  // The dispatcher never ends a job DESC_ERROR, so that code is left out
   function automatic status_e status_of(input int tag);
-    return status_e'(8'((tag * 7) % 16));
+    status_e status;
+    status = status_e'(8'((tag * 7) % 16));
+    return (status == STS_DESC_ERROR) ? STS_SUCCESS : status;
   endfunction
 
   function automatic int queue_of_sq(input addr_t addr);
@@ -115,12 +124,16 @@ module tb_qm;
   bit read_error[addr_t];
   int read_ready_pct = 70;
   int read_latency = 20;
+  int read_jitter = 8;
   int data_gap_pct = 20;
   bit void_on_reset = 1'b0;
   int max_reads_seen = 0;
   bit excuse_next_write = 1'b0;  // completion offered to the DMA when the reset came
   bit excuse_next_read = 1'b0;  // descriptor read offered to the DMA when the reset came
   logic [NUM_FUNCS-1:0] reset_waiting = '0;  // FLR requested, set not yet in service
+  bit tamper_rule_on = 1'b0;  // new jobs are checked against the tamper rule
+  int tamper_rise_stamp = -1;
+  int alloc_stamp = -1;  // fetch decision of the last job
 
   assign qcfg.flr_waiting = reset_waiting;
 
@@ -236,7 +249,8 @@ module tb_qm;
       if (slot == error_slot) read_error[addr] = 1'b1;
       else read_error.delete(addr);
       pending_cpl[q].push_back('{tag: tag, slot: slot, desc_error: slot == error_slot,
-                               status: (slot == error_slot) ? STS_DESC_ERROR : status_of(tag)});
+                               status: (slot == error_slot) ? STS_DESC_ERROR : status_of(tag),
+                               tamper_rule: tamper_rule_on});
       if (slot != error_slot) pending_disp[q].push_back(tag);
       host_tail[q] = (slot + 1) % size_of[q];
     end
@@ -337,7 +351,7 @@ module tb_qm;
           fetch_order.push_back(q);
         end
         reads.push_back('{addr: desc_rd.req_addr, func: desc_rd.req_func,
-                        due: cycle + read_latency + ($urandom % 8), sent: 0, voided: 1'b0});
+                        due: cycle + read_latency + ($urandom % read_jitter), sent: 0, voided: 1'b0});
         if (reads.size() > max_reads_seen) max_reads_seen = reads.size();
       end
       if (desc_rd.data_valid && desc_rd.data_ready) begin
@@ -356,6 +370,10 @@ module tb_qm;
     logic [63:0] data[2];
     int          due;
     bit          excused;  // issued before its function's reset
+    int          req_stamp;
+    int          aw_stamp;  // first data_ready after the request, where the DMA's AW is valid
+    int          beat_stamp;
+    int          data_due;  // first cycle its words may be taken
   } write_t;
 
   write_t write_data_wait      [     $];
@@ -363,6 +381,7 @@ module tb_qm;
   bit     write_error          [addr_t];
   int     write_ready_pct = 70;
   int     write_latency = 12;
+  int     write_data_delay = 0;  // cycles from a request to its AW, before any word is taken
   int     writes_total = 0;
 
   // As the DMA does, a completion write of a function in the set in service is held
@@ -380,7 +399,8 @@ module tb_qm;
     end else begin
       write_ready_roll = (write_data_wait.size() + write_rsp_wait.size() < 8) &&
           (($urandom % 100) < write_ready_pct);
-      cpl_wr.data_ready = ($urandom % 100) < write_ready_pct;
+      cpl_wr.data_ready = (($urandom % 100) < write_ready_pct) &&
+          !(write_data_wait.size() != 0 && write_data_wait[0].data_due > cycle);
       if (!cpl_wr.rsp_valid && write_rsp_wait.size() != 0 && write_rsp_wait[0].due <= cycle) begin
         cpl_wr.rsp_valid = 1'b1;
         cpl_wr.rsp_id    = AXI_ID_QM;
@@ -404,16 +424,23 @@ module tb_qm;
         check(!reset_waiting[cpl_wr.req_func], $sformatf(
               "completion of function %0d taken while its reset waits", cpl_wr.req_func));
         write_data_wait.push_back('{addr: cpl_wr.req_addr, func: cpl_wr.req_func, words: 0,
-                                  data: '{64'd0, 64'd0}, due: 0, excused: excuse_next_write});
+                                  data: '{64'd0, 64'd0}, due: 0, excused: excuse_next_write,
+                                  req_stamp: stamp, aw_stamp: -1, beat_stamp: -1,
+                                  data_due: cycle + write_data_delay});
         excuse_next_write = 1'b0;
         writes_total++;
       end
 
       // The queue manager withdraws a held request on an FLR, and the excuse goes with it
       if (!cpl_wr.req_valid) excuse_next_write = 1'b0;
+      if (write_data_wait.size() != 0 && write_data_wait[0].aw_stamp < 0 && cpl_wr.data_ready &&
+          stamp > write_data_wait[0].req_stamp) begin
+        write_data_wait[0].aw_stamp = stamp;
+      end
       if (cpl_wr.data_valid && cpl_wr.data_ready) begin
         check(write_data_wait.size() != 0, "completion data without a request");
         if (write_data_wait.size() != 0) begin
+          if (write_data_wait[0].words == 0) write_data_wait[0].beat_stamp = stamp;
           write_data_wait[0].data[write_data_wait[0].words] = cpl_wr.data;
           write_data_wait[0].words++;
           if (write_data_wait[0].words == 2) begin
@@ -454,6 +481,50 @@ module tb_qm;
     end
   end
 
+  // TAMPER RISE STAGES
+  // Stage of the last fetched job in the cycle tamper rises, for the sweep
+  int    sweep_entry = -1;  // -1 until the job's fetch decision
+  bit    tamper_q = 1'b0;
+  string rise_stage = "";
+  int    stage_count[string];
+
+  function automatic string stage_of_job();
+    int e;
+    e = sweep_entry;
+    if (e < 0) return "before";
+    case (int'(dut.u_table.state[e]))
+      0: return (dut.alloc_valid && alloc_stamp == stamp) ? "decision" : "after";
+      1: return "queued";
+      2: return "fetch";
+      3: return dut.dispatch_valid ? "handover" : "dispatch_wait";
+      4: return (job.end_valid && int'(job.end_tag) == e) ? "run_end" : "run";
+      5: return "done";
+      6: begin
+        if (int'(dut.u_cpl.state) == 0 || int'(dut.u_cpl.entry) != e) return "response";
+        if (int'(dut.u_cpl.state) == 6 && cpl_wr.data_valid) return "offered";
+        return "write";
+      end
+      default: return "dropped";
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tamper_q <= 1'b0;
+    end else begin
+      tamper_q <= tamper;
+      if (dut.alloc_valid) begin
+        alloc_stamp = stamp;
+        sweep_entry = int'(dut.free_entry);
+      end
+      if (tamper && !tamper_q) begin
+        tamper_rise_stamp = stamp;
+        rise_stage = stage_of_job();
+        stage_count[rise_stage]++;
+      end
+    end
+  end
+
   // Completion against the queue's expected ring order
   task automatic check_completion(input write_t w);
     int      q;
@@ -466,6 +537,18 @@ module tb_qm;
     check(pending_cpl[q].size() != 0, $sformatf("completion on queue %0d with none expected", q));
     if (pending_cpl[q].size() == 0) return;
     e = pending_cpl[q].pop_front();
+
+    // TAMPER only if the job was in flight at the rise and its AW request came
+    // at the rise or later. Its own status only if its status word went out
+    // before the rise. Between the two either may be written.
+    if (e.tamper_rule && !e.desc_error) begin
+      bit in_flight;
+      in_flight = (tamper_rise_stamp >= 0) && (alloc_stamp <= tamper_rise_stamp);
+      if (in_flight && tamper_rise_stamp <= w.aw_stamp) e.status = STS_TAMPER;
+      else if (!in_flight || w.beat_stamp < tamper_rise_stamp) e.status = status_of(e.tag);
+      else if (w.data[0][63:56] == 8'(STS_TAMPER)) e.status = STS_TAMPER;
+      else e.status = status_of(e.tag);
+    end
     unread = (model_tail[q] - int'(qcfg.cq_head[q]) + size_of[q]) % size_of[q];
     check(unread <= size_of[q] - 2, $sformatf("queue %0d CQ overrun, %0d unread", q, unread));
     check(w.addr == cq_base_of[q] + 16 * model_tail[q], $sformatf(
@@ -484,8 +567,8 @@ module tb_qm;
         ));
     check(w.data[1] == {7'd0, model_phase[q], 56'd0}, $sformatf(
           "queue %0d phase word %h, expected phase %0d", q, w.data[1], model_phase[q]));
-    check(e.desc_error || ended.exists(e.tag), $sformatf(
-          "completion of tag %0d before its end", e.tag));
+    check(e.desc_error || ended.exists(e.tag) || (e.tamper_rule && e.status == STS_TAMPER),
+          $sformatf("completion of tag %0d before its end", e.tag));
     model_tail[q] = (model_tail[q] + 1) % size_of[q];
     if (model_tail[q] == 0) model_phase[q] = !model_phase[q];
     written[q]++;
@@ -685,6 +768,9 @@ module tb_qm;
     excuse_next_write = 1'b0;
     excuse_next_read  = 1'b0;
     reset_waiting     = '0;
+    tamper_rule_on    = 1'b0;
+    tamper_rise_stamp = -1;
+    alloc_stamp       = -1;
     /*verilator unroll_disable*/
     for (int q = 0; q < NUM_QUEUES; q++) irq_pending_model[q] = 1'b0;
     hold_ends = 1'b0;

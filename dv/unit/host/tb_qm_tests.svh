@@ -588,6 +588,87 @@ task automatic test_tamper_running();
   verdict("qm_tamper_running");
 endtask
 
+// TAMPER RISE SWEPT OVER A JOB'S LIFE
+// One job at a time, with tamper rising n cycles after its doorbell for
+// every n until three rises come after the job has retired. Tamper stays
+// high for 50 cycles. Each completion is checked against the tamper rule,
+// and every stage of the job must have met a rise.
+task automatic tamper_sweep_pass(input bit desc_error);
+  int late;
+  late = 0;
+  /*verilator unroll_disable*/
+  for (int n = 0; late < 3 && n < 400; n++) begin
+    int written_before;
+    written_before = written[1];
+    sweep_entry = -1;
+    submit(1, 1, desc_error ? host_tail[1] : -1);
+    repeat (n) @(negedge clk);
+    tamper = 1'b1;
+    repeat (50) @(negedge clk);
+    tamper = 1'b0;
+    drain($sformatf("job with tamper %0d cycles after its doorbell", n), 5000);
+    pending_disp[1].delete();
+    check(written[1] == written_before + 1, $sformatf(
+          "no completion with tamper %0d cycles after the doorbell", n));
+    if (rise_stage == "after") late++;
+  end
+  check(late == 3, "sweep did not reach the end of the job");
+endtask
+
+task automatic test_tamper_sweep(input bit stalls, input bit desc_error, input string name);
+  string required[$];
+  string missing;
+  int    pass;
+
+  reset_dut();
+  read_ready_pct  = 100;
+  read_latency    = 3;
+  read_jitter     = stalls ? 8 : 1;
+  data_gap_pct    = 0;
+  job_ready_pct   = stalls ? 50 : 100;
+  end_delay_max   = stalls ? 6 : 1;
+  write_ready_pct = stalls ? 50 : 100;
+  write_latency   = 3;
+  write_data_delay = 6;
+  consume_pct     = 100;
+  stage_count.delete();
+  if (desc_error) begin
+    required = '{"before", "decision", "queued", "fetch", "done", "write", "offered", "response",
+                 "after"};
+  end else begin
+    required = '{"before", "decision", "queued", "fetch", "handover", "run", "run_end", "done",
+                 "write", "offered", "response", "after"};
+    if (stalls) required.push_back("dispatch_wait");
+  end
+  setup_queue(1, 1, 4, 1, 4);
+  tamper_rule_on = 1'b1;
+
+  // Random stalls may skip a stage, so the sweep is run again until each is met
+  pass = 0;
+  do begin
+    tamper_sweep_pass(desc_error);
+    pass++;
+    missing = "";
+    foreach (required[i]) if (!stage_count.exists(required[i])) missing = {missing, " ", required[i]};
+  end while (missing != "" && pass < 6);
+  check(missing == "", $sformatf("tamper never rose in stage%s", missing));
+  foreach (stage_count[stage]) $display("qm: %s, tamper rose %0d times in stage %s", name,
+                                        stage_count[stage], stage);
+
+  tamper_rule_on  = 1'b0;
+  read_ready_pct  = 70;
+  read_latency    = 20;
+  read_jitter     = 8;
+  data_gap_pct    = 20;
+  job_ready_pct   = 60;
+  end_delay_max   = 30;
+  write_ready_pct = 70;
+  write_latency   = 12;
+  write_data_delay = 0;
+  consume_pct     = 30;
+  verdict(name);
+endtask
+
 // PF FLR DROPS EVERY FUNCTION
 task automatic test_pf_flr();
   reset_dut();
@@ -915,6 +996,9 @@ task automatic run_tests();
   test_tamper_in_fetch();
   test_tamper_before_write();
   test_tamper_running();
+  test_tamper_sweep(1'b0, 1'b0, "qm_tamper_sweep");
+  test_tamper_sweep(1'b1, 1'b0, "qm_tamper_sweep_stalls");
+  test_tamper_sweep(1'b0, 1'b1, "qm_tamper_sweep_desc_error");
   test_func_disable();
   test_backpressure();
   test_cpl_held_behind_reset();
