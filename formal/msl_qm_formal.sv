@@ -401,6 +401,7 @@ module msl_qm_formal
       .entry_func      (u_qm.entry_func),
       .entry_dropped   (u_qm.entry_dropped),
       .reset_valid     (reset_valid),
+      .reset_funcs     (reset_funcs),
       .tamper          (tamper),
       .func_enable     (func_enable),
       .ring_reset      (ring_reset),

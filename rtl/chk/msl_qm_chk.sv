@@ -281,6 +281,7 @@ module msl_qm_chk
       .entry_func      (entry_func),
       .entry_dropped   (entry_dropped),
       .reset_valid     (reset_valid),
+      .reset_funcs     (reset_funcs),
       .tamper          (tamper),
       .func_enable     (func_running),
       .ring_reset      (ring_reset),

@@ -20,6 +20,7 @@ module msl_qm_progress
 
     // DISTURBANCES
     input logic                  reset_valid,
+    input logic [ NUM_FUNCS-1:0] reset_funcs,
     input logic                  tamper,
     input logic [ NUM_FUNCS-1:0] func_enable,
     input logic [NUM_QUEUES-1:0] ring_reset,
@@ -105,7 +106,13 @@ module msl_qm_progress
     end
   end
 
+  // A set drops the running jobs of its own functions only. The others run
+  // on, and their ages still raise the bound of the jobs behind them.
   for (genvar e = 0; e < NUM_JOBS; e++) begin : g_run
+    logic run_dropped;
+
+    assign run_dropped = reset_valid && reset_funcs[entry_func[e]];
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         running[e] <= 1'b0;
@@ -113,7 +120,7 @@ module msl_qm_progress
       end else if (dispatch_valid && dispatch_entry == job_t'(e)) begin
         running[e] <= 1'b1;
         run_age[e] <= '0;
-      end else if (!running[e] || (end_valid && end_entry == job_t'(e)) || reset_valid) begin
+      end else if (!running[e] || (end_valid && end_entry == job_t'(e)) || run_dropped) begin
         running[e] <= 1'b0;
         run_age[e] <= '0;
       end else begin

@@ -669,6 +669,51 @@ task automatic test_tamper_sweep(input bit stalls, input bit desc_error, input s
   verdict(name);
 endtask
 
+// A LONG JOB BESIDE THE SETS OF OTHER FUNCTIONS
+// Function 1's first job runs for over 20,000 cycles. FLRs of four other
+// functions form two sets while it runs, and a quick job fetched after
+// them waits behind it in ring order. The set leaves function 1's job
+// running, so its age still counts towards the bound of the job behind it.
+task automatic test_long_job_beside_sets();
+  int start_cycle;
+  reset_dut();
+  read_ready_pct  = 100;
+  read_latency    = 3;
+  data_gap_pct    = 0;
+  job_ready_pct   = 100;
+  end_delay_max   = 2;
+  write_ready_pct = 100;
+  write_latency   = 3;
+  consume_pct     = 100;
+  setup_queue(1, 1, 4, 1, 4);
+  setup_queue(2, 2, 4, 1, 4);
+  hold_ends = 1'b1;
+  submit(1, 1);
+  start_cycle = cycle;
+  while (running.size() != 1 && cycle - start_cycle < 2000) @(negedge clk);
+  check(running.size() == 1, "long job not running");
+  hold_ends = 1'b0;
+  submit(2, 2);
+  reset_set((64'd1 << 3) | (64'd1 << 4), (64'd1 << 3) | (64'd1 << 4), 2);
+  reset_set((64'd1 << 5) | (64'd1 << 6), (64'd1 << 5) | (64'd1 << 6), 2);
+  submit(1, 2);
+  wait_cycles(25000);
+  check(written[1] == 0 && running.size() == 1, "long job or the jobs behind it not held");
+  release_ends();
+  drain("jobs behind the long job");
+  check(written[1] == 3 && written[2] == 2, $sformatf(
+        "%0d of 3 and %0d of 2 completions beside the sets", written[1], written[2]));
+  read_ready_pct  = 70;
+  read_latency    = 20;
+  data_gap_pct    = 20;
+  job_ready_pct   = 60;
+  end_delay_max   = 30;
+  write_ready_pct = 70;
+  write_latency   = 12;
+  consume_pct     = 30;
+  verdict("qm_long_job_beside_sets");
+endtask
+
 // PF FLR DROPS EVERY FUNCTION
 task automatic test_pf_flr();
   reset_dut();
@@ -1008,5 +1053,6 @@ task automatic run_tests();
   test_flr_set(1'b1, "qm_flr_set_voided_reads");
   test_flr_and_disable_set();
   test_pf_after_vf_set();
+  test_long_job_beside_sets();
   test_reset_mid();
 endtask
