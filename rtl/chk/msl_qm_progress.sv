@@ -20,6 +20,7 @@ module msl_qm_progress
 
     // DISTURBANCES
     input logic                  reset_valid,
+    input logic [ NUM_FUNCS-1:0] reset_funcs,
     input logic                  tamper,
     input logic [ NUM_FUNCS-1:0] func_enable,
     input logic [NUM_QUEUES-1:0] ring_reset,
@@ -46,9 +47,10 @@ module msl_qm_progress
   localparam int unsigned WRITE_CYCLES = 8;
 
   // WAITS SEEN
-  // A wait counts the cycles a request, a beat or an owed response has
-  // waited so far, and the cycles the dispatcher has left a job offered or
-  // kept it running.
+  // A wait counts the cycles a request, a completion word or an owed
+  // response has waited so far, and the cycles the dispatcher has left a job
+  // offered or kept it running. A word waits from its request until its
+  // beat, whether or not the writer offers it yet.
   logic [        15:0] req_wait;
   logic [        15:0] data_wait;
   logic [        15:0] rsp_wait;
@@ -56,6 +58,7 @@ module msl_qm_progress
   logic [        15:0] run_age      [NUM_JOBS];
   logic [NUM_JOBS-1:0] running;
   logic [         2:0] owed;
+  logic                words_owed;
   logic                beat_high;
   logic                last_beat;
   logic [        15:0] wait_history;
@@ -85,22 +88,31 @@ module msl_qm_progress
       rsp_wait     <= '0;
       offer_wait   <= '0;
       owed         <= '0;
+      words_owed   <= 1'b0;
       beat_high    <= 1'b0;
       wait_history <= '0;
       job_history  <= '0;
     end else begin
       req_wait     <= step(req_wait, wr_req_valid && !wr_req_ready);
-      data_wait    <= step(data_wait, wr_data_valid && !wr_data_ready);
+      data_wait    <= step(data_wait, words_owed && !(wr_data_valid && wr_data_ready));
       rsp_wait     <= step(rsp_wait, (owed != '0) && !wr_rsp_valid);
       offer_wait   <= step(offer_wait, job_valid && !job_ready);
       owed         <= owed + 3'(last_beat) - 3'(wr_rsp_valid && (owed != '0));
       wait_history <= wait_most;
       job_history  <= job_most;
       if (wr_data_valid && wr_data_ready) beat_high <= !beat_high;
+      if (wr_req_valid && wr_req_ready) words_owed <= 1'b1;
+      else if (last_beat) words_owed <= 1'b0;
     end
   end
 
+  // A set drops the running jobs of its own functions only. The others run
+  // on, and their ages still raise the bound of the jobs behind them.
   for (genvar e = 0; e < NUM_JOBS; e++) begin : g_run
+    logic run_dropped;
+
+    assign run_dropped = reset_valid && reset_funcs[entry_func[e]];
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         running[e] <= 1'b0;
@@ -108,7 +120,7 @@ module msl_qm_progress
       end else if (dispatch_valid && dispatch_entry == job_t'(e)) begin
         running[e] <= 1'b1;
         run_age[e] <= '0;
-      end else if (!running[e] || (end_valid && end_entry == job_t'(e)) || reset_valid) begin
+      end else if (!running[e] || (end_valid && end_entry == job_t'(e)) || run_dropped) begin
         running[e] <= 1'b0;
         run_age[e] <= '0;
       end else begin

@@ -588,6 +588,132 @@ task automatic test_tamper_running();
   verdict("qm_tamper_running");
 endtask
 
+// TAMPER RISE SWEPT OVER A JOB'S LIFE
+// One job at a time, with tamper rising n cycles after its doorbell for
+// every n until three rises come after the job has retired. Tamper stays
+// high for 50 cycles. Each completion is checked against the tamper rule,
+// and every stage of the job must have met a rise.
+task automatic tamper_sweep_pass(input bit desc_error);
+  int late;
+  late = 0;
+  /*verilator unroll_disable*/
+  for (int n = 0; late < 3 && n < 400; n++) begin
+    int written_before;
+    written_before = written[1];
+    sweep_entry = -1;
+    submit(1, 1, desc_error ? host_tail[1] : -1);
+    repeat (n) @(negedge clk);
+    tamper = 1'b1;
+    repeat (50) @(negedge clk);
+    tamper = 1'b0;
+    drain($sformatf("job with tamper %0d cycles after its doorbell", n), 5000);
+    pending_disp[1].delete();
+    check(written[1] == written_before + 1, $sformatf(
+          "no completion with tamper %0d cycles after the doorbell", n));
+    if (rise_stage == "after") late++;
+  end
+  check(late == 3, "sweep did not reach the end of the job");
+endtask
+
+task automatic test_tamper_sweep(input bit stalls, input bit desc_error, input string name);
+  string required[$];
+  string missing;
+  int    pass;
+
+  reset_dut();
+  read_ready_pct  = 100;
+  read_latency    = 3;
+  read_jitter     = stalls ? 8 : 1;
+  data_gap_pct    = 0;
+  job_ready_pct   = stalls ? 50 : 100;
+  end_delay_max   = stalls ? 6 : 1;
+  write_ready_pct = stalls ? 50 : 100;
+  write_latency   = 3;
+  write_data_delay = 6;
+  consume_pct     = 100;
+  stage_count.delete();
+  if (desc_error) begin
+    required = '{"before", "decision", "queued", "fetch", "done", "write", "offered", "response",
+                 "after"};
+  end else begin
+    required = '{"before", "decision", "queued", "fetch", "handover", "run", "run_end", "done",
+                 "write", "offered", "response", "after"};
+    if (stalls) required.push_back("dispatch_wait");
+  end
+  setup_queue(1, 1, 4, 1, 4);
+  tamper_rule_on = 1'b1;
+
+  // Random stalls may skip a stage, so the sweep is run again until each is met
+  pass = 0;
+  do begin
+    tamper_sweep_pass(desc_error);
+    pass++;
+    missing = "";
+    foreach (required[i]) if (!stage_count.exists(required[i])) missing = {missing, " ", required[i]};
+  end while (missing != "" && pass < 6);
+  check(missing == "", $sformatf("tamper never rose in stage%s", missing));
+  foreach (stage_count[stage]) $display("qm: %s, tamper rose %0d times in stage %s", name,
+                                        stage_count[stage], stage);
+
+  tamper_rule_on  = 1'b0;
+  read_ready_pct  = 70;
+  read_latency    = 20;
+  read_jitter     = 8;
+  data_gap_pct    = 20;
+  job_ready_pct   = 60;
+  end_delay_max   = 30;
+  write_ready_pct = 70;
+  write_latency   = 12;
+  write_data_delay = 0;
+  consume_pct     = 30;
+  verdict(name);
+endtask
+
+// A LONG JOB BESIDE THE SETS OF OTHER FUNCTIONS
+// Function 1's first job runs for over 20,000 cycles. FLRs of four other
+// functions form two sets while it runs, and a quick job fetched after
+// them waits behind it in ring order. The set leaves function 1's job
+// running, so its age still counts towards the bound of the job behind it.
+task automatic test_long_job_beside_sets();
+  int start_cycle;
+  reset_dut();
+  read_ready_pct  = 100;
+  read_latency    = 3;
+  data_gap_pct    = 0;
+  job_ready_pct   = 100;
+  end_delay_max   = 2;
+  write_ready_pct = 100;
+  write_latency   = 3;
+  consume_pct     = 100;
+  setup_queue(1, 1, 4, 1, 4);
+  setup_queue(2, 2, 4, 1, 4);
+  hold_ends = 1'b1;
+  submit(1, 1);
+  start_cycle = cycle;
+  while (running.size() != 1 && cycle - start_cycle < 2000) @(negedge clk);
+  check(running.size() == 1, "long job not running");
+  hold_ends = 1'b0;
+  submit(2, 2);
+  reset_set((64'd1 << 3) | (64'd1 << 4), (64'd1 << 3) | (64'd1 << 4), 2);
+  reset_set((64'd1 << 5) | (64'd1 << 6), (64'd1 << 5) | (64'd1 << 6), 2);
+  submit(1, 2);
+  wait_cycles(25000);
+  check(written[1] == 0 && running.size() == 1, "long job or the jobs behind it not held");
+  release_ends();
+  drain("jobs behind the long job");
+  check(written[1] == 3 && written[2] == 2, $sformatf(
+        "%0d of 3 and %0d of 2 completions beside the sets", written[1], written[2]));
+  read_ready_pct  = 70;
+  read_latency    = 20;
+  data_gap_pct    = 20;
+  job_ready_pct   = 60;
+  end_delay_max   = 30;
+  write_ready_pct = 70;
+  write_latency   = 12;
+  consume_pct     = 30;
+  verdict("qm_long_job_beside_sets");
+endtask
+
 // PF FLR DROPS EVERY FUNCTION
 task automatic test_pf_flr();
   reset_dut();
@@ -915,6 +1041,9 @@ task automatic run_tests();
   test_tamper_in_fetch();
   test_tamper_before_write();
   test_tamper_running();
+  test_tamper_sweep(1'b0, 1'b0, "qm_tamper_sweep");
+  test_tamper_sweep(1'b1, 1'b0, "qm_tamper_sweep_stalls");
+  test_tamper_sweep(1'b0, 1'b1, "qm_tamper_sweep_desc_error");
   test_func_disable();
   test_backpressure();
   test_cpl_held_behind_reset();
@@ -924,5 +1053,6 @@ task automatic run_tests();
   test_flr_set(1'b1, "qm_flr_set_voided_reads");
   test_flr_and_disable_set();
   test_pf_after_vf_set();
+  test_long_job_beside_sets();
   test_reset_mid();
 endtask
