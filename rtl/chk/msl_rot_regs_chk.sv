@@ -9,6 +9,7 @@ module msl_rot_regs_chk (
     input logic        s_axil_bready,
     input logic        s_axil_rvalid,
     input logic        s_axil_rready,
+    input logic        irq,
     input logic [31:0] s_axil_rdata,
     input logic [ 1:0] s_axil_bresp,
     input logic        busy,
@@ -23,7 +24,7 @@ module msl_rot_regs_chk (
   quiet_in_reset :
   assert property (@(posedge clk)
       !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
-      !s_axil_rvalid);
+      !s_axil_rvalid && !irq);
 
   write_response_held :
   assert property (@(posedge clk) disable iff (!rst_n)

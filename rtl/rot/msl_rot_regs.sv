@@ -272,10 +272,17 @@ module msl_rot_regs
   end
   assign job.end_ready = 1'b1;
 
+  // INTERRUPT
+  // Reset is synchronous and the flop still holds in the first cycle of
+  // reset, so the output is gated with rst_n.
+  logic irq_level;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) irq <= 1'b0;
-    else irq <= irq_pending && irq_enable;
+    if (!rst_n) irq_level <= 1'b0;
+    else irq_level <= irq_pending && irq_enable;
   end
+
+  assign irq = rst_n && irq_level;
 
   // REGISTER READS
   function automatic logic [31:0] reg_value(input logic [REG_INDEX_BITS-1:0] index);
