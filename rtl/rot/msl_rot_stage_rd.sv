@@ -119,6 +119,7 @@ module msl_rot_stage_rd
   logic             out_last;
   logic             out_err;
   logic             issue;
+  logic             skip_first;
   logic             skip_read;
   logic             rsp_valid;
   logic      [63:0] rsp_data;
@@ -132,8 +133,9 @@ module msl_rot_stage_rd
   assign rsp_err = window.rsp_valid ? window.rsp_err : fuse.rsp_err;
   assign out_take = out_valid && rd.data_ready;
 
-  // A first read below byte 0 only feeds pad bytes, so it is skipped
-  assign skip_read = (state == R_RUN) && first_read && (index < 0);
+  // A first word that would only feed pad bytes is not read, so no word
+  // outside the field is read or can fail it
+  assign skip_read = (state == R_RUN) && first_read && skip_first;
   assign issue = (state == R_RUN) && (reads_left != '0) && !pending && !out_valid && !skip_read;
 
   always_ff @(posedge clk) begin
@@ -142,6 +144,7 @@ module msl_rot_stage_rd
       source     <= SRC_NONE;
       active     <= '0;
       start      <= '0;
+      skip_first <= 1'b0;
       shift      <= '0;
       pad        <= '0;
       index      <= '0;
@@ -186,6 +189,7 @@ module msl_rot_stage_rd
           shift      <= 3'(start - position_t'(pad));
           index      <= index_t'((start - position_t'(pad)) >>> 3);
           reads_left <= words_left + 7'(((start[2:0] - pad) != 3'd0));
+          skip_first <= (start[2:0] < pad);
           if (killed) state <= R_IDLE;
           else state <= (source == SRC_NONE) ? R_BAD : R_RUN;
         end
