@@ -48,27 +48,41 @@ module msl_rot_fuse
   // FUSE PORT SHARING
   // One request is outstanding at a time. The loader reads headers only
   // while no KEY_LOAD runs, so the two users never wait on each other long.
+  // A request not taken stays with its user until fuse_req_ready, because
+  // the fuse controller may already have started on it.
   logic            outstanding;
   logic            owner_stage;
+  logic            held;
+  logic            held_stage;
+  logic            grant_header;
+  logic            header_valid;
   logic            header_fire;
   logic            stage_fire;
 
-  assign header_req = (state == L_HEADER) && !tamper_seen && !tamper;
-  assign fuse_req_valid = rst_n && !outstanding && (header_req || stage_fuse.req_valid);
-  assign fuse_req_addr = header_req ? fuse_addr_t'(slot) : stage_fuse.req_addr;
-  assign header_fire = fuse_req_valid && fuse_req_ready && header_req;
-  assign stage_fire = fuse_req_valid && fuse_req_ready && !header_req;
-  assign stage_fuse.req_ready = !outstanding && !header_req && fuse_req_ready && rst_n;
+  assign header_req = (state == L_HEADER) && (!tamper_seen || (held && !held_stage));
+  assign grant_header = held ? !held_stage : header_req;
+  assign fuse_req_valid = rst_n && !outstanding && (grant_header || stage_fuse.req_valid);
+  assign fuse_req_addr = grant_header ? fuse_addr_t'(slot) : stage_fuse.req_addr;
+  assign header_valid = fuse_req_valid && grant_header;
+  assign header_fire = header_valid && fuse_req_ready;
+  assign stage_fire = fuse_req_valid && fuse_req_ready && !grant_header;
+  assign stage_fuse.req_ready = rst_n && !outstanding && !grant_header && fuse_req_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       outstanding <= 1'b0;
       owner_stage <= 1'b0;
-    end else if (header_fire || stage_fire) begin
-      outstanding <= 1'b1;
-      owner_stage <= stage_fire;
-    end else if (fuse_rsp_valid) begin
-      outstanding <= 1'b0;
+      held        <= 1'b0;
+      held_stage  <= 1'b0;
+    end else begin
+      held       <= fuse_req_valid && !fuse_req_ready;
+      held_stage <= !grant_header;
+      if (header_fire || stage_fire) begin
+        outstanding <= 1'b1;
+        owner_stage <= stage_fire;
+      end else if (fuse_rsp_valid) begin
+        outstanding <= 1'b0;
+      end
     end
   end
 
@@ -93,14 +107,15 @@ module msl_rot_fuse
       case (state)
         L_SCRUB: if (scrub_done) state <= L_HEADER;
 
-        // After a tamper no slot is loaded again until reset
+        // After a tamper no slot is loaded again until reset. A header
+        // request already on the port is finished first and its word dropped.
         L_HEADER: begin
-          if (tamper_seen || tamper) begin
+          if (header_fire) begin
+            state <= L_HEADER_WAIT;
+          end else if ((tamper_seen || tamper) && !header_valid) begin
             result[slot]      <= LOAD_REFUSED;
             load_status[slot] <= STS_TAMPER;
             state             <= L_NEXT;
-          end else if (header_fire) begin
-            state <= L_HEADER_WAIT;
           end
         end
 
@@ -142,9 +157,15 @@ module msl_rot_fuse
           end
         end
 
+        // A stager read left over from a voided load ends before the fuse
+        // space closes
         L_NEXT: begin
-          slot  <= slot + slot_t'(1);
-          state <= (slot == slot_t'(NUM_SLOTS - 1)) ? L_DONE : L_HEADER;
+          if (slot != slot_t'(NUM_SLOTS - 1)) begin
+            slot  <= slot + slot_t'(1);
+            state <= L_HEADER;
+          end else if (!outstanding && !stage_fuse.req_valid) begin
+            state <= L_DONE;
+          end
         end
 
         default: state <= L_DONE;

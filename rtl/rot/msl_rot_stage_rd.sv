@@ -119,6 +119,8 @@ module msl_rot_stage_rd
   logic             out_last;
   logic             out_err;
   logic             issue;
+  logic             issue_taken;
+  logic             waiting;  // issued, not yet taken
   logic             skip_first;
   logic             skip_read;
   logic             rsp_valid;
@@ -136,7 +138,12 @@ module msl_rot_stage_rd
   // A first word that would only feed pad bytes is not read, so no word
   // outside the field is read or can fail it
   assign skip_read = (state == R_RUN) && first_read && skip_first;
-  assign issue = (state == R_RUN) && (reads_left != '0) && !pending && !out_valid && !skip_read;
+
+  // A request voided while it waits is still offered until taken, and its
+  // word is dropped in R_DRAIN
+  assign issue = ((state == R_RUN) && (reads_left != '0) && !pending && !out_valid && !skip_read)
+      || ((state == R_DRAIN) && waiting);
+  assign issue_taken = issue && (window.req_valid ? window.req_ready : fuse.req_ready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -153,6 +160,7 @@ module msl_rot_stage_rd
       first_read <= 1'b0;
       first_word <= 1'b0;
       pending    <= 1'b0;
+      waiting    <= 1'b0;
       hold       <= '0;
       hold_err   <= 1'b0;
       out_valid  <= 1'b0;
@@ -162,6 +170,8 @@ module msl_rot_stage_rd
     end else begin
       if (out_take) out_valid <= 1'b0;
       if (rsp_valid) pending <= 1'b0;
+      if (issue_taken) pending <= 1'b1;
+      waiting <= issue && !issue_taken;
 
       case (state)
         // Words of the last request are cleared, so key material from the fuse
@@ -206,8 +216,7 @@ module msl_rot_stage_rd
               index      <= index + index_t'(1);
               reads_left <= reads_left - 7'd1;
             end
-            if (issue && (window.req_valid ? window.req_ready : fuse.req_ready)) begin
-              pending    <= 1'b1;
+            if (issue_taken) begin
               index      <= index + index_t'(1);
               reads_left <= reads_left - 7'd1;
             end
@@ -246,7 +255,7 @@ module msl_rot_stage_rd
         end
 
         R_DRAIN: begin
-          if (!pending || rsp_valid) state <= R_IDLE;
+          if (!waiting && (!pending || rsp_valid)) state <= R_IDLE;
         end
 
         default: state <= R_IDLE;
