@@ -1,5 +1,7 @@
 # Dispatcher and key store benches, and the top-level smoke test
 DISPATCH_BUILD := $(BUILD)/dispatch
+DISPATCH_SEED ?= 1
+DISPATCH_PLUSARGS := +seed=$(DISPATCH_SEED) +verilator+rand+reset+2 +verilator+seed+$(DISPATCH_SEED)
 # Loops of more than 2,000 statements stay loops: unrolled, the case loops
 # of the bench multiply its code many times over.
 # The DFG pass is off. Its temporaries are numbered across the design, so a
@@ -39,7 +41,7 @@ dispatch-bench:
 	  $(MAKE) --no-print-directory $(DISPATCH_TB) > $(DISPATCH_BUILD)/build.log 2>&1 || rm -f $(DISPATCH_TB)
 
 test-dispatch: dispatch-bench
-	@scripts/run_test.sh $@ $(DISPATCH_TB) +group=dispatch +seed=$(SEED) $(call coverage_file,$@)
+	@scripts/run_test.sh $@ $(DISPATCH_TB) +group=dispatch $(DISPATCH_PLUSARGS) $(call coverage_file,$@)
 
 # The same bench on a one-engine dispatcher
 DISPATCH_ONE_TB := $(DISPATCH_BUILD)/obj_one/Vtb_dispatch
@@ -57,10 +59,10 @@ dispatch-one-bench:
 	  $(MAKE) --no-print-directory $(DISPATCH_ONE_TB) > $(DISPATCH_BUILD)/build_one.log 2>&1 || rm -f $(DISPATCH_ONE_TB)
 
 test-dispatch-one-engine: dispatch-one-bench
-	@scripts/run_test.sh $@ $(DISPATCH_ONE_TB) +group=dispatch +seed=$(SEED) $(call coverage_file,$@)
+	@scripts/run_test.sh $@ $(DISPATCH_ONE_TB) +group=dispatch $(DISPATCH_PLUSARGS) $(call coverage_file,$@)
 
 test-keystore: dispatch-bench
-	@scripts/run_test.sh $@ $(DISPATCH_TB) +group=keystore +seed=$(SEED) $(call coverage_file,$@)
+	@scripts/run_test.sh $@ $(DISPATCH_TB) +group=keystore $(DISPATCH_PLUSARGS) $(call coverage_file,$@)
 
 # The smoke test runs on the top-level testbench build, so msl_pke is built once
 test-pke-smoke: top-bench

@@ -1,5 +1,6 @@
 # Memory master and entropy buffer unit tests
 DMA_BUILD := $(BUILD)/dma
+ENTROPY_SEED ?= 1
 DMA_CASES := read_fields write_fields raw_mixed errors void flr flr_all flr_cpl flr_set flr_set_pf reset_mid outstanding
 ENTROPY_SOURCES := -f rtl/common.f -f rtl/lib/lib_chk.f -f rtl/host/dma.f -f rtl/host/dma_chk.f \
                    dv/unit/dma/tb_entropy.sv
@@ -19,7 +20,7 @@ test-entropy:
 	  -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1' \
 	  -Mdir $(DMA_BUILD)/entropy -o Vtb_entropy \
 	  --top-module tb_entropy -Irtl/pkg $(COVERAGE_VFLAGS) $(ENTROPY_SOURCES) && \
-	  $(DMA_BUILD)/entropy/Vtb_entropy $(call coverage_file,$@)"
+	  $(DMA_BUILD)/entropy/Vtb_entropy +verilator+rand+reset+2 +verilator+seed+$(ENTROPY_SEED) $(call coverage_file,$@)"
 
 # Synthesis and setup timing of msl_dma alone (not part of test)
 DMA_SYN_BUILD := $(DMA_BUILD)/syn

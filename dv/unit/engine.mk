@@ -87,7 +87,8 @@ test-seq:
 	    rtl/common.f > $(ENGINE_BUILD)/common.f && \
 	  $(VERILATOR) $(ENGINE_VFLAGS) --top-module msl_seq_tb --Mdir $(ENGINE_BUILD)/seq -o msl_seq_tb \
 	    -f $(ENGINE_RTL) dv/unit/engine/msl_seq_tb.sv && \
-	  $(ENGINE_BUILD)/seq/msl_seq_tb +cases=$(ENGINE_BUILD)/seq_cases.txt $(call coverage_file,$@)'
+	  $(ENGINE_BUILD)/seq/msl_seq_tb +cases=$(ENGINE_BUILD)/seq_cases.txt \
+	    +verilator+rand+reset+2 +verilator+seed+$(ENGINE_SEED) $(call coverage_file,$@)'
 
 # The same cases with a behavioral multiplier in place of msl_mmul, which checks the
 # sequencer, the microcode and the other units apart from the multiplier. It is run

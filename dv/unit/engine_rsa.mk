@@ -1,6 +1,7 @@
 # RSA public and CRT sign programs at the engine ports
 ENGINE_RSA_DIR := $(BUILD)/engine_rsa
 ENGINE_RSA_SEED ?= 1
+ENGINE_RSA_PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(ENGINE_RSA_SEED)
 ENGINE_RSA_LONG_KEYS := 64
 ENGINE_RSA_EDGE_SIZES := 2048,3072
 TESTS += test-engine-rsa
@@ -15,7 +16,7 @@ define engine_rsa_run
 @BUILD=$(BUILD) scripts/run_test.sh $@ bash -c 'set -o pipefail && $(ENGINE_TB_CHECK) && \
   python3 dv/unit/engine_rsa/gen_rsa_cases.py --seed $(ENGINE_RSA_SEED) $(1) \
     --out $(ENGINE_RSA_DIR)/$(2)_cases.txt && \
-  $(ENGINE_TB) +bench=rsa +cases=$(ENGINE_RSA_DIR)/$(2)_cases.txt \
+  $(ENGINE_TB) +bench=rsa $(ENGINE_RSA_PLUSARGS) +cases=$(ENGINE_RSA_DIR)/$(2)_cases.txt \
     +signatures=$(ENGINE_RSA_DIR)/$(2)_signatures.txt | tee $(ENGINE_RSA_DIR)/$(2).log && \
   python3 dv/unit/engine_rsa/gen_rsa_cases.py --check $(ENGINE_RSA_DIR)/$(2)_signatures.txt \
     --min-count $(3)'
@@ -39,7 +40,7 @@ test-engine-rsa-4096: engine-bench
 	@BUILD=$(BUILD) scripts/run_test.sh $@ bash -c 'set -o pipefail && $(ENGINE_TB_CHECK) && \
 	  python3 dv/unit/engine_rsa/gen_rsa_cases.py --seed $(ENGINE_RSA_SEED) --sizes "" --light-sizes 4096 \
 	    --light-sign --out $(ENGINE_RSA_DIR)/cases_4096.txt && \
-	  $(ENGINE_TB) +bench=rsa +cases=$(ENGINE_RSA_DIR)/cases_4096.txt \
+	  $(ENGINE_TB) +bench=rsa $(ENGINE_RSA_PLUSARGS) +cases=$(ENGINE_RSA_DIR)/cases_4096.txt \
 	    +signatures=$(ENGINE_RSA_DIR)/signatures_4096.txt | tee $(ENGINE_RSA_DIR)/sim_4096.log && \
 	  python3 dv/unit/engine_rsa/gen_rsa_cases.py --check $(ENGINE_RSA_DIR)/signatures_4096.txt \
 	    --min-count 1'
@@ -50,7 +51,7 @@ test-engine-rsa-long: engine-bench
 	@BUILD=$(BUILD) scripts/run_test.sh $@ bash -c 'set -o pipefail && $(ENGINE_TB_CHECK) && \
 	  python3 dv/unit/engine_rsa/gen_rsa_cases.py --seed $(ENGINE_RSA_SEED) \
 	    --keys $(ENGINE_RSA_LONG_KEYS) --sizes 2048,3072,4096 --light-sizes "" --out $(ENGINE_RSA_DIR)/long_cases.txt && \
-	  $(ENGINE_TB) +bench=rsa +cases=$(ENGINE_RSA_DIR)/long_cases.txt \
+	  $(ENGINE_TB) +bench=rsa $(ENGINE_RSA_PLUSARGS) +cases=$(ENGINE_RSA_DIR)/long_cases.txt \
 	    +signatures=$(ENGINE_RSA_DIR)/long_signatures.txt | tee $(ENGINE_RSA_DIR)/long.log && \
 	  python3 dv/unit/engine_rsa/gen_rsa_cases.py --check $(ENGINE_RSA_DIR)/long_signatures.txt \
 	    --min-count $(ENGINE_RSA_LONG_KEYS)'

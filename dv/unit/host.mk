@@ -1,5 +1,6 @@
 HOST_BUILD := $(BUILD)/host
 HOST_SEED ?= 1
+HOST_PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(HOST_SEED)
 # The runs take seconds, so the model is compiled at -O0 and only the shared runtime at -O1.
 # Without the DFG pass a one-line RTL change leaves the other objects as they were, for ccache.
 # OPT_SLOW repeats the -fno-inline of -O0. With equal commands ccache keeps one precompiled header
@@ -26,7 +27,7 @@ $(HOST_BUILD)/qm/Vtb_qm: dv/unit/host/tb_qm.sv dv/unit/host/tb_qm_tests.svh $(wi
 	dv/unit/dispatch/build_bench.sh $(HOST_BUILD)/qm Vtb_qm $(JOBS) $(HOST_CFLAGS)
 
 test-regs:
-	@scripts/run_test.sh test-regs bash -c '$(MAKE) --no-print-directory $(HOST_BUILD)/regs/Vtb_regs && $(HOST_BUILD)/regs/Vtb_regs $(call coverage_file,test-regs)'
+	@scripts/run_test.sh test-regs bash -c '$(MAKE) --no-print-directory $(HOST_BUILD)/regs/Vtb_regs && $(HOST_BUILD)/regs/Vtb_regs $(HOST_PLUSARGS) $(call coverage_file,test-regs)'
 
 test-qm:
-	@scripts/run_test.sh test-qm bash -c '$(MAKE) --no-print-directory $(HOST_BUILD)/qm/Vtb_qm && $(HOST_BUILD)/qm/Vtb_qm +seed=$(HOST_SEED) $(call coverage_file,test-qm)'
+	@scripts/run_test.sh test-qm bash -c '$(MAKE) --no-print-directory $(HOST_BUILD)/qm/Vtb_qm && $(HOST_BUILD)/qm/Vtb_qm +seed=$(HOST_SEED) $(HOST_PLUSARGS) $(call coverage_file,test-qm)'

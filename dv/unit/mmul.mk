@@ -1,5 +1,7 @@
 # Unit testbench of the Montgomery multiplier, at 64-bit words and eight lanes and at 16-bit words and two lanes
 MMUL_BUILD := $(BUILD)/mmul
+MMUL_SEED ?= 1
+MMUL_PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(MMUL_SEED)
 MMUL_SOURCES := $(shell cat rtl/common.f rtl/lib/lib.f rtl/pkg/engine_pkgs.f rtl/engine/mmul.f rtl/engine/mmul_chk.f 2>/dev/null | grep -v '^-f') \
                 dv/unit/mmul/tb_mmul.sv dv/unit/mmul/mmul_dpi.c
 # Loops are not unrolled and per-cycle code is compiled at -Og. Unrolled, the bench is 31 MB
@@ -32,11 +34,11 @@ $(MMUL_BUILD)/w16/tb_mmul: $(MMUL_SOURCES)
 .PHONY: test-mmul test-mmul-w16
 test-mmul:
 	@mkdir -p $(MMUL_BUILD)
-	@scripts/run_test.sh $@ bash -c '$(MAKE) --no-print-directory $(MMUL_BUILD)/w64/tb_mmul && $(MMUL_BUILD)/w64/tb_mmul +verilator+seed+$(SEED) $(call coverage_file,$@)'
+	@scripts/run_test.sh $@ bash -c '$(MAKE) --no-print-directory $(MMUL_BUILD)/w64/tb_mmul && $(MMUL_BUILD)/w64/tb_mmul $(MMUL_PLUSARGS) $(call coverage_file,$@)'
 
 test-mmul-w16:
 	@mkdir -p $(MMUL_BUILD)
-	@scripts/run_test.sh $@ bash -c '$(MAKE) --no-print-directory $(MMUL_BUILD)/w16/tb_mmul && $(MMUL_BUILD)/w16/tb_mmul +verilator+seed+$(SEED) $(call coverage_file,$@)'
+	@scripts/run_test.sh $@ bash -c '$(MAKE) --no-print-directory $(MMUL_BUILD)/w16/tb_mmul && $(MMUL_BUILD)/w16/tb_mmul $(MMUL_PLUSARGS) $(call coverage_file,$@)'
 
 # Four small slots of four words and no large slot, at 16-bit words and two lanes. The slots fill
 # the operand, result and accumulator stores exactly, so the last slot's rows end at the top of
@@ -54,4 +56,4 @@ $(MMUL_BUILD)/bound/tb_mmul: $(MMUL_SOURCES)
 .PHONY: test-mmul-bound
 test-mmul-bound:
 	@mkdir -p $(MMUL_BUILD)
-	@scripts/run_test.sh $@ bash -c '$(MAKE) --no-print-directory $(MMUL_BUILD)/bound/tb_mmul && $(MMUL_BUILD)/bound/tb_mmul +bound +verilator+seed+$(SEED) $(call coverage_file,$@)'
+	@scripts/run_test.sh $@ bash -c '$(MAKE) --no-print-directory $(MMUL_BUILD)/bound/tb_mmul && $(MMUL_BUILD)/bound/tb_mmul +bound $(MMUL_PLUSARGS) $(call coverage_file,$@)'
