@@ -168,18 +168,8 @@ class msl_tb_axil;
     end
   endfunction
 
-  function void sample (bit in_reset, bit check_reset_outputs);
+  function void sample (bit in_reset);
     if (in_reset) begin
-      if (check_reset_outputs && (vif.s_axil_awready || vif.s_axil_wready || vif.s_axil_arready ||
-                                  vif.s_axil_bvalid || vif.s_axil_rvalid))
-        msl_tb_report::error($sformatf(
-                             "AXI-Lite output high during reset: awready %0d wready %0d arready %0d bvalid %0d rvalid %0d",
-                             vif.s_axil_awready,
-                             vif.s_axil_wready,
-                             vif.s_axil_arready,
-                             vif.s_axil_bvalid,
-                             vif.s_axil_rvalid
-                             ));
       prev_b_wait = 0;
       prev_r_wait = 0;
       return;
@@ -232,7 +222,6 @@ class msl_tb_endpoint;
   bit [63:0] enable_driven = '1;
 
   bit irq_fire;
-  bit released;  // rst_n has risen once, so outputs in reset are defined
   int s_irq_queue, s_irq_func;
   bit prev_irq_wait;
   bit [11:0] prev_irq_payload;
@@ -254,7 +243,6 @@ class msl_tb_endpoint;
 
   // Called in the cycle rst_n is driven high
   function void on_release(longint cycle);
-    released = 1;
     if (release_flr == 0) return;
     if (release_flr_delay == 0) begin
       vif.flr_req = release_flr;
@@ -304,22 +292,9 @@ class msl_tb_endpoint;
     vif.irq_ready = !reset_next && rng.chance(irq_ready_pct);
   endfunction
 
-  function void sample (longint cycle, bit in_reset, bit check_reset_outputs);
+  function void sample (longint cycle, bit in_reset);
     bit [11:0] payload;
     if (in_reset) begin
-      if (check_reset_outputs && (vif.irq_valid || vif.flr_done != 0 || vif.entropy_ready))
-        msl_tb_report::error($sformatf(
-                             "output high during reset: irq_valid %0d flr_done %h entropy_ready %0d",
-                             vif.irq_valid,
-                             vif.flr_done,
-                             vif.entropy_ready
-                             ));
-      else if (released && vif.irq_valid)
-        msl_tb_report::error($sformatf(
-                             "irq_valid high while rst_n is low (queue %0d, function %0d)",
-                             vif.irq_queue,
-                             vif.irq_func
-                             ));
       irq_fire = 0;
       prev_irq_wait = 0;
       prev_done = 0;

@@ -519,20 +519,10 @@ class msl_tb_axi_mem;
   endfunction
 
   // SAMPLE JUST BEFORE THE EDGE
-  function void sample (bit in_reset, bit check_reset_outputs);
+  function void sample (bit in_reset);
     bit [127:0] ar_payload, aw_payload;
     bit [144:0] w_payload;
     if (in_reset) begin
-      if (check_reset_outputs && (vif.m_axi_arvalid || vif.m_axi_awvalid || vif.m_axi_wvalid ||
-                                  vif.m_axi_rready || vif.m_axi_bready))
-        msl_tb_report::error($sformatf(
-                             "AXI master output high during reset: arvalid %0d awvalid %0d wvalid %0d rready %0d bready %0d",
-                             vif.m_axi_arvalid,
-                             vif.m_axi_awvalid,
-                             vif.m_axi_wvalid,
-                             vif.m_axi_rready,
-                             vif.m_axi_bready
-                             ));
       ar_fire = 0;
       aw_fire = 0;
       w_fire = 0;

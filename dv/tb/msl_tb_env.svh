@@ -20,9 +20,10 @@ class msl_tb_env;
   bit rst_n_drive;
   bit rst_prev;
   longint release_cycle = -1;
+  longint reset_fall_cycle;
   bit in_reset_now;
   bit consumer_running;
-  bit check_reset;  // outputs during reset, checked by the reset tests
+  int reset_port_errors;
 
   function new(virtual msl_tb_if vif);
     msl_ossl_pkg::p256_t order;
@@ -65,13 +66,15 @@ class msl_tb_env;
       ent.drive(cycle, agents_in_reset);
       sb.step(cycle);
       if (rst_n_drive && !vif.rst_n) release_cycle = cycle;
+      if (!rst_n_drive && vif.rst_n) reset_fall_cycle = cycle;
       vif.rst_n = rst_n_drive;
       if (release_cycle == cycle) ep.on_release(cycle);
       #1;
       in_reset_now = !vif.rst_n;
-      mem.sample(in_reset_now, check_reset && in_reset_now && !rst_prev);
-      axil.sample(in_reset_now, check_reset && in_reset_now && !rst_prev);
-      ep.sample(cycle, in_reset_now, check_reset && in_reset_now && !rst_prev);
+      if (in_reset_now) check_ports_in_reset();
+      mem.sample(in_reset_now);
+      axil.sample(in_reset_now);
+      ep.sample(cycle, in_reset_now);
       ent.sample(in_reset_now);
       rst_prev = vif.rst_n;
       // A dead register port or a flood of errors ends the run early.
@@ -85,6 +88,48 @@ class msl_tb_env;
       end
     end
   endtask
+
+  // PORTS IN RESET
+  // Checked in every cycle of rst_n low. The agents take no transfer in
+  // reset, so a handshake made there is reported here or not at all.
+  function void check_ports_in_reset();
+    string high = "";
+    string taken = "";
+    if (vif.s_axil_awready) high = {high, " s_axil_awready"};
+    if (vif.s_axil_wready) high = {high, " s_axil_wready"};
+    if (vif.s_axil_arready) high = {high, " s_axil_arready"};
+    if (vif.s_axil_bvalid) high = {high, " s_axil_bvalid"};
+    if (vif.s_axil_rvalid) high = {high, " s_axil_rvalid"};
+    if (vif.m_axi_awvalid) high = {high, " m_axi_awvalid"};
+    if (vif.m_axi_wvalid) high = {high, " m_axi_wvalid"};
+    if (vif.m_axi_arvalid) high = {high, " m_axi_arvalid"};
+    if (vif.m_axi_rready) high = {high, " m_axi_rready"};
+    if (vif.m_axi_bready) high = {high, " m_axi_bready"};
+    if (vif.irq_valid) high = {high, " irq_valid"};
+    if (vif.flr_done != 0) high = {high, $sformatf(" flr_done=%h", vif.flr_done)};
+    if (vif.entropy_ready) high = {high, " entropy_ready"};
+    if (high == "") return;
+
+    if (vif.s_axil_awvalid && vif.s_axil_awready) taken = {taken, " AXI-Lite AW"};
+    if (vif.s_axil_wvalid && vif.s_axil_wready) taken = {taken, " AXI-Lite W"};
+    if (vif.s_axil_arvalid && vif.s_axil_arready) taken = {taken, " AXI-Lite AR"};
+    if (vif.s_axil_bvalid && vif.s_axil_bready) taken = {taken, " AXI-Lite B"};
+    if (vif.s_axil_rvalid && vif.s_axil_rready) taken = {taken, " AXI-Lite R"};
+    if (vif.m_axi_awvalid && vif.m_axi_awready) taken = {taken, " AW"};
+    if (vif.m_axi_wvalid && vif.m_axi_wready) taken = {taken, " W"};
+    if (vif.m_axi_arvalid && vif.m_axi_arready) taken = {taken, " AR"};
+    if (vif.m_axi_rvalid && vif.m_axi_rready) taken = {taken, " R"};
+    if (vif.m_axi_bvalid && vif.m_axi_bready) taken = {taken, " B"};
+    if (vif.irq_valid && vif.irq_ready) taken = {taken, " irq"};
+    if (vif.entropy_valid && vif.entropy_ready) taken = {taken, " entropy"};
+    reset_port_errors++;
+    msl_tb_report::error($sformatf(
+                         "cycle %0d of rst_n low, high:%s, handshake:%s",
+                         cycle - reset_fall_cycle + 1,
+                         high,
+                         (taken == "") ? " none" : taken
+                         ));
+  endfunction
 
   task cycles(int count);
     host.cycles(count);

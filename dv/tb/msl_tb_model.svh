@@ -149,8 +149,10 @@ class msl_tb_model;
     return (r == 0 || r >= n || s == 0 || s >= n) ? 8'h07 : 8'h00;
   endfunction
 
-  static function bit [7:0] rsa_public_status(num_t modulus, bit [31:0] e, num_t m);
-    if (m >= modulus || !e[0] || e == 1) return 8'h07;
+  // The top 64-bit word of N is taken at the job's size.
+  static function bit [7:0] rsa_public_status(bit [7:0] size, num_t modulus, bit [31:0] e, num_t m);
+    int bits = 8 * field_bytes(size);
+    if (m >= modulus || !modulus[0] || modulus[bits-64+:64] == 0 || !e[0] || e == 1) return 8'h07;
     return 8'h00;
   endfunction
 

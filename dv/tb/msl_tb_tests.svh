@@ -70,6 +70,12 @@ class msl_tb_tests extends msl_tb_env;
       "meet_disable_tamper": t_meet_disable_tamper();
       "meet_key_load": t_meet_key_load();
       "longest_set": t_longest_set();
+      "cfg_ignored_idle": t_cfg_ignored_idle();
+      "reset_valid_held": t_reset_valid_held();
+      "result_error": t_result_error();
+      "rsa_public_modulus": t_rsa_public_modulus();
+      "tamper_sweep": t_tamper_sweep();
+      "flr_sets_behind": t_flr_sets_behind();
       default: msl_tb_report::error($sformatf("unknown test '%s'", test_name));
     endcase
   endtask
@@ -250,4 +256,5 @@ class msl_tb_tests extends msl_tb_env;
   `include "msl_tb_tests_review.svh"
   `include "msl_tb_tests_fault.svh"
   `include "msl_tb_tests_meets.svh"
+  `include "msl_tb_tests_ports.svh"
 endclass

@@ -8,7 +8,6 @@ task t_first_access();
   msl_tb_axil_req req;
   int taken;
 
-  check_reset = 1;
   for (int round = 0; round < 3; round++) begin
     reqs.delete();
     expected.delete();
@@ -795,7 +794,6 @@ endtask
 
 // RESET IN MID-TRAFFIC
 task t_reset();
-  check_reset = 1;
   for (int round = 0; round < 3; round++) begin
     msl_tb_axil_req reqs[$];
     msl_tb_axil_req req;

@@ -699,7 +699,6 @@ endtask
 task t_reset_alone();
   max_cycles = 400_000;
   sb.nonce_search = 1;
-  check_reset = 1;
   set_memory_latency();
   start();
   alone_setup();

@@ -519,42 +519,57 @@ task t_meet_key_load();
   meets_setup();
 
   // A PF load with MEET_F in its mask meets an FLR of MEET_F. The slot is
-  // empty at flr_done, the load runs on and ends KEY_REVOKED, and a new load
-  // of the slot made after flr_done takes it.
+  // empty at flr_done, the load runs on and ends KEY_REVOKED, and a P-256
+  // load of the PF, rung on queue 8 in the first cycle after flr_done, takes
+  // the slot.
   what = "KEY_LOAD for a VF and an FLR of that VF";
   begin
     msl_tb_job revoked[$], reload[$], signs[$];
+    msl_tb_job fresh = new();
+    msl_tb_axil_req reqs[$];
     bit [255:0] d = random_key();
+    bit [63:0] load_addr = host.alloc(0, 32);
+    bit [15:0] seen;
     jobs.delete();
     revoked.push_back(rsa_load_job(MEET_LOAD_SLOT, key, 64'h1 | one(MEET_F)));
     revoked[0].allowed.push_back(8'h0D);
     model.load_reserved(MEET_LOAD_SLOT, 64'h1 | one(MEET_F));
     host.submit(0, revoked[0]);
+    reload.push_back(fresh);
+    reload[0].desc =
+        make_desc(8'h08, 8'h00, 0, MEET_LOAD_SLOT, 32'(rng.next()), load_addr, 32, 64'h0, 0);
+    reload[0].desc.owner_mask = 64'h1;
+    reload[0].allowed.push_back(8'h00);
+    reload[0].allowed.push_back(8'h05);
+    mem.poke_be(load_addr, d, 32);
+    sb.add_secret(d);
+    host.put_desc(8, reload[0]);
     wait_computing(revoked[0], what);
     slot_generations(one(MEET_F), generation);
     hold_register_port();
     request_set(one(MEET_F));
     wait_flr_done(one(MEET_F), what);
-    slot_at_done(MEET_F, MEET_LOAD_SLOT, 16'h0, what);
+    reqs.push_back(doorbell_req(8));
+    reqs.push_back(read_req(reg_addr(0, REG_SLOT_STATUS + 4 * MEET_LOAD_SLOT)));
+    send_from(reqs, ep.flr_done_cycle[MEET_F] + 1, what);
+    seen = reqs[1].rdata[15:0];
+    if ((seen & 16'h00F3) != 16'h0000 && (seen & 16'h0003) != 16'h0002)
+      msl_tb_report::error($sformatf(
+                           "%s: SLOT_STATUS[%0d] reads %h just after flr_done[%0d], expected empty or the new load's LOADING",
+                           what,
+                           MEET_LOAD_SLOT,
+                           reqs[1].rdata,
+                           MEET_F
+                           ));
     release_register_port();
     note_latency(MEET_F, what);
     if (revoked[0].done)
-      msl_tb_report::info($sformatf("%s: KEY_REVOKED written before flr_done", what));
-    check_after_reset(one(MEET_F), generation, what);
-
-    // a P-256 load onto the slot from the other PF queue, while the first runs
-    if (revoked[0].done)
       msl_tb_report::error($sformatf(
                            "%s: the cancelled load ended before the slot was loaded again", what));
-    key_load(8, MEET_LOAD_SLOT, d, one(MEET_F) | 64'h1, 8'h00, 0);
-    reload.push_back(sb.qs[8].jobs[sb.qs[8].jobs.size()-1]);
-    reload[0].allowed.push_back(8'h05);
-    cycles(300);
-    check_quiet_after(MEET_F, ep.flr_req_cycle[MEET_F], what);
     host.wait_jobs(reload, 400_000, $sformatf("%s: the new load", what));
     if (reload[0].done && reload[0].status != 8'h00)
       msl_tb_report::error($sformatf(
-                           "%s: a KEY_LOAD onto slot %0d, empty since flr_done[%0d] in cycle %0d, fetched in cycle %0d, ended %s while the cancelled load ran on",
+                           "%s: a KEY_LOAD onto slot %0d, rung in the cycle after flr_done[%0d] in cycle %0d and fetched in cycle %0d, ended %s while the cancelled load ran on",
                            what,
                            MEET_LOAD_SLOT,
                            MEET_F,
@@ -564,6 +579,12 @@ task t_meet_key_load();
                                reload[0].status
                            )
                            ));
+    model.zeroize(MEET_LOAD_SLOT);
+    model.load_reserved(MEET_LOAD_SLOT, 64'h1);
+    model.load_done(MEET_LOAD_SLOT, d, reload[0].done && reload[0].status == 8'h00);
+    check_after_reset(one(MEET_F), generation, what);
+    cycles(300);
+    check_quiet_after(MEET_F, ep.flr_req_cycle[MEET_F], what);
     host.wait_jobs(revoked, 400_000, $sformatf("%s: the cancelled load", what));
     if (revoked[0].done && revoked[0].cpl_cycle > ep.flr_done_cycle[MEET_F])
       msl_tb_report::info($sformatf(
@@ -571,20 +592,19 @@ task t_meet_key_load();
                           what,
                           revoked[0].cpl_cycle - ep.flr_done_cycle[MEET_F]
                           ));
-    model.load_done(MEET_LOAD_SLOT, d, reload[0].done && reload[0].status == 8'h00);
     expect_slot(MEET_LOAD_SLOT, model.slot_status_low(MEET_LOAD_SLOT), $sformatf(
-                "%s: slot after the new load", what));
+                "%s: slot after the new load and the end of the cancelled one", what));
 
     // once the cancelled load has ended, the slot takes a load in any case
     if (model.slot_state[MEET_LOAD_SLOT] == SLOT_EMPTY) begin
       d = random_key();
-      key_load(8, MEET_LOAD_SLOT, d, one(MEET_F) | 64'h1, 8'h00);
+      key_load(8, MEET_LOAD_SLOT, d, 64'h1, 8'h00);
       expect_slot(MEET_LOAD_SLOT, 16'h0011, $sformatf(
                   "%s: slot loaded after the cancelled load ended", what));
     end
     meets_setup();
-    signs.push_back(sign_job(MEET_F, 0, rng.wide256(), MEET_LOAD_SLOT));
-    host.submit(MEET_F, signs[0]);
+    signs.push_back(sign_job(8, 0, rng.wide256(), MEET_LOAD_SLOT));
+    host.submit(8, signs[0]);
     host.wait_jobs(signs, 200_000, $sformatf("%s: sign on the new key", what));
   end
 

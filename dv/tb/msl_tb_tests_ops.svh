@@ -284,7 +284,7 @@ task rsa_public_job(bit [7:0] size, num_t modulus, bit [31:0] e, num_t m, string
   byte_queue_t in_bytes;
   byte_queue_t expected;
   int length = msl_tb_model::field_bytes(size);
-  bit [7:0] outcome = msl_tb_model::rsa_public_status(modulus, e, m);
+  bit [7:0] outcome = msl_tb_model::rsa_public_status(size, modulus, e, m);
   put_be(in_bytes, modulus, length);
   put_be(in_bytes, num_t'(e), 4);
   put_be(in_bytes, m, length);

@@ -38,7 +38,7 @@ function msl_tb_job long_job(int q, msl_tb_rsa_key key, output num_t result);
                        length);
   foreach (in_bytes[i]) mem.poke(in_addr + 64'(i), in_bytes[i]);
   status = model.decode(job.desc, f);
-  if (status == 8'h00) status = msl_tb_model::rsa_public_status(key.n, key.e, m);
+  if (status == 8'h00) status = msl_tb_model::rsa_public_status(key.size, key.n, key.e, m);
   job.allowed.push_back(status);
   result = ref_mod_exp(m, num_t'(key.e), key.n);
   return job;

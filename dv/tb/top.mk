@@ -5,7 +5,7 @@ TOP_TB_TESTS ?= rsa_fault ec_verify x25519 rsa_pq rsa_sign sign long_beside \
                 keyslot cross_page rsa_public random flr_all_vfs ecdh \
                 keygen meet_key_load meet_enable_rise reset_alone flr_meet undefined_pairs flr_stagger \
                 decode rings backpressure flr reset cpl_error regs disable_rebind first_access \
-                meet_disable_tamper meet_disable_cpl desc_error
+                meet_disable_tamper meet_disable_cpl desc_error result_error
 
 # The constant-time runs in CI take the short edge sets and two random keys, for
 # P-256 sign and RSA-2048 sign only. The short set of P-256 sign is the keys 1
@@ -54,8 +54,11 @@ top-one-bench: | top-bench
 # engines at less than half the CPU time. key_access runs there too. Its two
 # long jobs, an RSA-2048 sign and a P-256 keygen, then run one after the other
 # in 251,000 cycles, which took 57 CPU-seconds against 90 for 207,000 cycles
-# on four engines.
-TOP_ONE_TESTS ?= ct_rsa_sign ctime key_access fault_ec
+# on four engines. The tests of rules at the ports need no second engine and
+# run there as well, and result_error also runs on four engines, where its
+# three jobs run side by side.
+TOP_ONE_TESTS ?= ct_rsa_sign ctime key_access fault_ec result_error rsa_public_modulus flr_sets_behind \
+                 tamper_sweep reset_valid_held cfg_ignored_idle
 
 TESTS += test-top-one-engine
 
