@@ -12,6 +12,10 @@ module msl_rot_tb_top;
   localparam int FUSE_LATENCY = 3;
   localparam int KEY_WORD_BASE = 64;  // fuse word of slot 0's key material
   localparam int SIGN_CYCLES_TARGET = 60_000;
+  localparam int WINDOW_BYTES = 4096;
+  localparam int P521_BYTES = 66;
+  localparam int P521_WORD_A = 200;  // fuse words of the P-521 key material
+  localparam int P521_WORD_B = 220;
 
   // WINDOW LAYOUT OF THE TESTS
   localparam int IN_ADDR = 'h100;
@@ -102,16 +106,23 @@ module msl_rot_tb_top;
 
   // FUSE MODEL
   // Word-addressed contents, a set of words that answer with an error, and a
-  // fixed response latency. Ready is low one cycle in three.
-  bit [63:0] fuse_mem        [int];
-  bit        fuse_bad        [int];
-  int        fuse_wait = 0;
-  bit        fuse_busy = 0;
-  int        fuse_addr_q = 0;
+  // fixed response latency. Ready is low one cycle in three, and low for a
+  // set number of cycles from the response of a word named in fuse_stall_after.
+  bit     [63:0] fuse_mem        [int];
+  bit            fuse_bad        [int];
+  int            fuse_stall_after[int];  // word address to cycles of ready low
+  int            fuse_reads      [$];
+  int            fuse_wait = 0;
+  bit            fuse_busy = 0;
+  int            fuse_addr_q = 0;
+  longint        fuse_stall_start = 0;
+  longint        fuse_stall_end = 0;
+  bit            fuse_ready_steady = 0;  // ready high in every cycle outside a stall
 
   always @(posedge clk) begin
     fuse_rsp_valid <= 1'b0;
-    fuse_req_ready <= (cycle % 3) != 0;
+    fuse_req_ready <= !(cycle >= fuse_stall_start && cycle < fuse_stall_end) &&
+        (fuse_ready_steady || (cycle % 3) != 0);
     if (!rst_n) begin
       fuse_busy <= 0;
     end else begin
@@ -130,6 +141,13 @@ module msl_rot_tb_top;
         fuse_busy   <= 1;
         fuse_wait   <= FUSE_LATENCY - 1;
         fuse_addr_q <= int'(fuse_req_addr);
+        fuse_reads.push_back(int'(fuse_req_addr));
+
+        // ready falls in the cycle of the response
+        if (fuse_stall_after.exists(int'(fuse_req_addr))) begin
+          fuse_stall_start <= cycle + FUSE_LATENCY;
+          fuse_stall_end   <= cycle + FUSE_LATENCY + fuse_stall_after[int'(fuse_req_addr)];
+        end
       end
     end
   end
@@ -139,9 +157,11 @@ module msl_rot_tb_top;
   // recorded so each sign can be recomputed from its own six words.
   msl_tb_rng        ent_rng = new(64'h5EED_0001);
   bit        [63:0] ent_taken                    [$];
+  bit               entropy_stopped = 0;
+  bit               entropy_through_reset = 0;  // valid stays high while rst_n is low
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (entropy_stopped || (!rst_n && !entropy_through_reset)) begin
       entropy_valid <= 1'b0;
     end else begin
       entropy_valid <= 1'b1;
@@ -149,6 +169,71 @@ module msl_rot_tb_top;
     end
     if (rst_n && dut.entropy_stream.valid && dut.entropy_stream.ready)
       ent_taken.push_back(dut.entropy_stream.data);
+  end
+
+  // PORT MONITORS
+  // Sampled at the rising edge, where the block samples its inputs. While
+  // rst_n is low every ready output, both register response valids,
+  // fuse_req_valid and irq must be low, which also rules out a handshake. A
+  // held valid must stay high with its payload until ready.
+  int                      reset_port_errors = 0;
+  int                      hold_errors = 0;
+  bit                      last_rst_n = 0;
+  bit                      fuse_waiting = 0;
+  bit [FUSE_ADDR_BITS-1:0] fuse_waiting_addr;
+  bit                      read_waiting = 0;
+  bit [              31:0] read_waiting_data;
+  bit [               1:0] read_waiting_resp;
+  bit                      write_waiting = 0;
+  bit [               1:0] write_waiting_resp;
+
+  function automatic void port_error(ref int count, input string msg);
+    count++;
+    if (count <= 20) $display("ERROR @%0d %s", cycle, msg);
+  endfunction
+
+  function automatic void reset_output_check(input string port, input bit value,
+                                             input bit other_side);
+    if (value)
+      port_error(reset_port_errors, $sformatf(
+                 "%s high with rst_n low%s", port, other_side ? ", a handshake" : ""));
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_output_check("s_axil_awready", s_axil_awready, s_axil_awvalid);
+      reset_output_check("s_axil_wready", s_axil_wready, s_axil_wvalid);
+      reset_output_check("s_axil_arready", s_axil_arready, s_axil_arvalid);
+      reset_output_check("s_axil_bvalid", s_axil_bvalid, s_axil_bready);
+      reset_output_check("s_axil_rvalid", s_axil_rvalid, s_axil_rready);
+      reset_output_check("fuse_req_valid", fuse_req_valid, fuse_req_ready);
+      reset_output_check("entropy_ready", entropy_ready, entropy_valid);
+      reset_output_check("irq", irq, 1'b0);
+    end
+
+    if (rst_n && last_rst_n) begin
+      if (fuse_waiting && (!fuse_req_valid || fuse_req_addr != fuse_waiting_addr))
+        port_error(hold_errors, $sformatf(
+                   "fuse request of word %0d withdrawn before fuse_req_ready (valid %0d, word %0d)",
+                   fuse_waiting_addr,
+                   fuse_req_valid,
+                   fuse_req_addr
+                   ));
+      if (read_waiting && (!s_axil_rvalid || s_axil_rdata != read_waiting_data ||
+                           s_axil_rresp != read_waiting_resp))
+        port_error(hold_errors, "register read response changed before s_axil_rready");
+      if (write_waiting && (!s_axil_bvalid || s_axil_bresp != write_waiting_resp))
+        port_error(hold_errors, "register write response changed before s_axil_bready");
+    end
+
+    last_rst_n         <= rst_n;
+    fuse_waiting       <= fuse_req_valid && !fuse_req_ready;
+    fuse_waiting_addr  <= fuse_req_addr;
+    read_waiting       <= s_axil_rvalid && !s_axil_rready;
+    read_waiting_data  <= s_axil_rdata;
+    read_waiting_resp  <= s_axil_rresp;
+    write_waiting      <= s_axil_bvalid && !s_axil_bready;
+    write_waiting_resp <= s_axil_bresp;
   end
 
   // KEY SEARCH
@@ -434,14 +519,40 @@ module msl_rot_tb_top;
   // RESET
   // The register port is read in the first cycle after reset: the read is
   // presented with the rising reset and must be taken at the first edge.
-  task automatic reset_block(input string name);
+  // With after_edge the reset falls just after a rising edge, as from the
+  // chip's reset synchronizer, and a request and both response readies wait
+  // on the register port for the first two cycles of it.
+  task automatic reset_block(input string name, input bit after_edge = 0);
     bit [31:0] data;
     bit [ 1:0] resp;
     bit        first_ready;
-    @(negedge clk);
-    rst_n  = 1'b0;
-    tamper = 1'b0;
-    repeat (5) @(negedge clk);
+    if (after_edge) begin
+      @(posedge clk);
+      #1ns;
+      rst_n          = 1'b0;
+      tamper         = 1'b0;
+      s_axil_arvalid = 1'b1;
+      s_axil_araddr  = ROT_AXIL_ADDR_BITS'(32'h044);
+      s_axil_awvalid = 1'b1;
+      s_axil_awaddr  = ROT_AXIL_ADDR_BITS'(32'h048);
+      s_axil_wvalid  = 1'b1;
+      s_axil_wdata   = 32'h0;
+      s_axil_wstrb   = 4'hF;
+      s_axil_rready  = 1'b1;
+      s_axil_bready  = 1'b1;
+      repeat (2) @(negedge clk);
+      s_axil_arvalid = 1'b0;
+      s_axil_awvalid = 1'b0;
+      s_axil_wvalid  = 1'b0;
+      s_axil_rready  = 1'b0;
+      s_axil_bready  = 1'b0;
+      repeat (3) @(negedge clk);
+    end else begin
+      @(negedge clk);
+      rst_n  = 1'b0;
+      tamper = 1'b0;
+      repeat (5) @(negedge clk);
+    end
     ent_taken.delete();
     rst_n = 1'b1;
     s_axil_arvalid = 1'b1;
@@ -488,6 +599,22 @@ module msl_rot_tb_top;
   function automatic void fuse_clear();
     fuse_mem.delete();
     fuse_bad.delete();
+    fuse_stall_after.delete();
+  endfunction
+
+  // Key material is a big-endian byte string from the first byte of key_word
+  function automatic void fuse_image(input int slot, input bit [7:0] size, input int key_word,
+                                     input byte unsigned material[$]);
+    add_secret_bytes(material);
+    fuse_mem[slot] = {1'b1, 15'h0, 16'(key_word), 16'(material.size()), 8'h0, size};
+    /*verilator unroll_disable*/
+    for (int w = 0; 8 * w < material.size(); w++) begin
+      bit [63:0] word = '0;
+      /*verilator unroll_disable*/
+      for (int lane = 0; lane < 8 && 8 * w + lane < material.size(); lane++)
+        word[8*lane+:8] = material[8*w+lane];
+      fuse_mem[key_word+w] = word;
+    end
   endfunction
 
   function automatic void fuse_key(input int slot, input bit [255:0] d);
@@ -664,16 +791,20 @@ module msl_rot_tb_top;
   endtask
 
   // VERDICTS
+  // A section that names the monitors also fails on their findings in it
   int section_errors;
+  int section_monitor_errors;
   string section_name;
 
   function automatic void section(input string name);
-    section_name   = name;
+    section_name = name;
     section_errors = msl_tb_report::errors;
+    section_monitor_errors = reset_port_errors + hold_errors;
   endfunction
 
-  function automatic void verdict();
+  function automatic void verdict(input bit with_monitors = 0);
     int found = msl_tb_report::errors - section_errors;
+    if (with_monitors) found += reset_port_errors + hold_errors - section_monitor_errors;
     if (found == 0) $display("TEST rot_%s PASS", section_name);
     else $display("TEST rot_%s FAIL %0d errors", section_name, found);
   endfunction
@@ -695,8 +826,247 @@ module msl_rot_tb_top;
                            ));
   endtask
 
+  // RESULT FIELD ACROSS THE WINDOW END
+  // The bytes from the result buffer to the window end, and the first 64
+  // bytes in case a write wraps, hold a pattern before the job. The first
+  // field lies inside the window and may be written whole or left alone.
+  task automatic fill_pattern(input int addr, input int count, output byte unsigned bytes[$]);
+    bytes.delete();
+    /*verilator unroll_disable*/
+    for (int i = 0; i < count; i++) bytes.push_back(8'((addr + i) * 37 + 11));
+    window_put(addr, bytes);
+  endtask
+
+  task automatic check_window_end(input string name, input int out_addr, input bit first_known,
+                                  input bit [255:0] first, input byte unsigned tail_before[$],
+                                  input byte unsigned head_before[$]);
+    byte unsigned tail[$];
+    byte unsigned head[$];
+    byte unsigned want[$];
+    bit whole = first_known;
+    bit untouched = 1;
+    window_get(out_addr, WINDOW_BYTES - out_addr, tail);
+    window_get(0, 64, head);
+    be_bytes(first, want);
+    /*verilator unroll_disable*/
+    for (int i = 0; i < 32; i++) begin
+      if (tail[i] != tail_before[i]) untouched = 0;
+      if (tail[i] != want[i]) whole = 0;
+    end
+    if (!untouched && !whole)
+      msl_tb_report::error($sformatf("%s: the field inside the window is partly written", name));
+    else if (untouched)
+      msl_tb_report::info($sformatf("%s: the field inside the window is left alone", name));
+    else msl_tb_report::info($sformatf("%s: the field inside the window is written", name));
+    /*verilator unroll_disable*/
+    for (int i = 32; i < tail.size(); i++) begin
+      if (tail[i] != tail_before[i]) begin
+        msl_tb_report::error($sformatf(
+                             "%s: window byte 0x%03x of the field across the end is written",
+                             name,
+                             out_addr + i
+                             ));
+        break;
+      end
+    end
+    if (head != head_before)
+      msl_tb_report::error($sformatf("%s: a result write wrapped to the window start", name));
+  endtask
+
+  // Qx ends x bytes before the window end and Qy crosses it
+  task automatic keygen_across_end(input int x);
+    int out_addr = WINDOW_BYTES - 32 - x;
+    string name = $sformatf("EC_KEYGEN with OUT_ADDR 0x%03x", out_addr);
+    bit [255:0] d = rng.wide256() % P256_N;
+    bit [255:0] qx, qy;
+    byte unsigned in_bytes[$];
+    byte unsigned tail[$];
+    byte unsigned head[$];
+    bit [7:0] status;
+    if (d == 0) d = 1;
+    add_secret(d);
+    be_bytes(d, in_bytes);
+    window_put(IN_ADDR, in_bytes);
+    fill_pattern(out_addr, WINDOW_BYTES - out_addr, tail);
+    fill_pattern(0, 64, head);
+    run_is_sign = 0;
+    write_desc(make_desc(8'h03, 8'h00, 0, 0, 32'h3C_0000 + x, IN_ADDR, 32, out_addr, 64));
+    ring();
+    wait_done(name, status);
+    check_status(name, status, 8'h09);
+    void'(msl_ossl_pkg::p256_pubkey(d, qx, qy));
+    check_window_end(name, out_addr, 1, qx, tail, head);
+  endtask
+
+  // r ends y bytes before the window end and s crosses it
+  task automatic sign_across_end(input int y);
+    int out_addr = WINDOW_BYTES - 64 + y;
+    string name = $sformatf("ECDSA_SIGN with OUT_ADDR 0x%03x", out_addr);
+    bit [255:0] e = rng.wide256();
+    bit [255:0] d = rng.wide256() % P256_N;
+    bit [255:0] k, r, s;
+    bit known = 0;
+    byte unsigned in_bytes[$];
+    byte unsigned tail[$];
+    byte unsigned head[$];
+    bit [7:0] status;
+    if (d == 0) d = 1;
+    add_secret(d);
+    be_bytes(e, in_bytes);
+    be_bytes(d, in_bytes);
+    window_put(IN_ADDR, in_bytes);
+    fill_pattern(out_addr, WINDOW_BYTES - out_addr, tail);
+    fill_pattern(0, 64, head);
+    run_is_sign = 0;
+    write_desc(make_desc(8'h01, 8'h00, 0, 0, 32'h3C_0100 + y, IN_ADDR, 64, out_addr, 64));
+    ent_taken.delete();
+    ring();
+    wait_done(name, status);
+    check_status(name, status, 8'h09);
+    if (ent_taken.size() >= 5) begin
+      msl_ossl_pkg::p256_seed_t seed;
+      /*verilator unroll_disable*/
+      for (int i = 0; i < 5; i++) seed[i] = ent_taken[i];
+      if (msl_ossl_pkg::p256_nonce(seed, k) == 0) begin
+        add_secret(k);
+        known = msl_ossl_pkg::p256_sign(d, e, k, r, s) == 0;
+      end
+    end
+    check_window_end(name, out_addr, known, r, tail, head);
+  endtask
+
+  // RESETS JUST AFTER AN EDGE
+  // irq is high from a completion, and the entropy buffer has room because
+  // the source stopped before a sign took its words. The source comes back
+  // as the reset falls and holds its word through the reset.
+  task automatic reset_irq_entropy(input bit [255:0] d);
+    string name = "reset with irq high and entropy room";
+    int waited = 0;
+    reg_write(32'h048, 32'h1);
+    other_job("completion before the reset", make_desc(
+              8'h09, 8'h00, 0, 0, 32'h3D_0001, IN_ADDR, 64, OUT_ADDR, 64));
+    repeat (3) @(negedge clk);
+    entropy_stopped = 1;
+    sign("sign with the entropy source stopped", 0, 0, d, IN_ADDR, OUT_ADDR, 0);
+    while (!entropy_ready && waited < JOB_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!entropy_ready) msl_tb_report::error($sformatf("%s: entropy_ready never rose", name));
+    if (!irq) msl_tb_report::error($sformatf("%s: irq low before the reset", name));
+    entropy_stopped = 0;
+    entropy_through_reset = 1;
+    reset_block(name, 1);
+    entropy_through_reset = 0;
+    run_is_sign = 0;
+    wait_ready(name);
+  endtask
+
+  // A register read and a register write each wait for their response ready
+  task automatic reset_register_responses();
+    string name = "reset with register responses waiting";
+    bit ar_now, aw_now, w_now;
+    int waited = 0;
+    @(negedge clk);
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr  = ROT_AXIL_ADDR_BITS'(32'h044);
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr  = ROT_AXIL_ADDR_BITS'(32'h048);
+    s_axil_wvalid  = 1'b1;
+    s_axil_wdata   = 32'h0;
+    s_axil_wstrb   = 4'hF;
+    while ((s_axil_arvalid || s_axil_awvalid || s_axil_wvalid) && waited < 100) begin
+      ar_now = s_axil_arvalid && s_axil_arready;
+      aw_now = s_axil_awvalid && s_axil_awready;
+      w_now  = s_axil_wvalid && s_axil_wready;
+      @(negedge clk);
+      if (ar_now) s_axil_arvalid = 1'b0;
+      if (aw_now) s_axil_awvalid = 1'b0;
+      if (w_now) s_axil_wvalid = 1'b0;
+      waited++;
+    end
+    while (!(s_axil_rvalid && s_axil_bvalid) && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!(s_axil_rvalid && s_axil_bvalid))
+      msl_tb_report::error($sformatf(
+                           "%s: rvalid %0d bvalid %0d before the reset",
+                           name,
+                           s_axil_rvalid,
+                           s_axil_bvalid
+                           ));
+    s_axil_arvalid = 1'b0;
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid  = 1'b0;
+    repeat (3) @(negedge clk);
+    reset_block(name, 1);
+    wait_ready(name);
+  endtask
+
+  // The loader's first header request waits with fuse_req_ready low, and
+  // ready rises as the reset falls
+  task automatic reset_fuse_request();
+    string name = "reset with a fuse request waiting";
+    int waited = 0;
+    fuse_stall_start = 0;
+    fuse_stall_end   = LOAD_LIMIT + cycle + 100_000;
+    reset_block(name);
+    while (!fuse_req_valid && waited < LOAD_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!fuse_req_valid) msl_tb_report::error($sformatf("%s: no fuse request", name));
+    fuse_stall_end = 0;
+    fuse_ready_steady = 1;
+    reset_block(name, 1);
+    fuse_ready_steady = 0;
+    wait_ready(name);
+  endtask
+
+  // FUSE REQUESTS THAT WAIT
+  // Cycles in which a request waited through a stall of the fuse model
+  int fuse_stall_waits = 0;
+
+  always @(posedge clk)
+    if (rst_n && fuse_req_valid && !fuse_req_ready && cycle > fuse_stall_start &&
+        cycle <= fuse_stall_end)
+      fuse_stall_waits++;
+
+  // The response of word opens a stall of 200 cycles, and tamper is high for
+  // 100 cycles of it while the next request waits
+  task automatic tamper_while_waiting(input string name, input int word);
+    int waited = 0;
+    fuse_stall_after[word] = 200;
+    reset_block(name);
+    while (!(fuse_req_valid && !fuse_req_ready && cycle > fuse_stall_start &&
+             cycle < fuse_stall_end) && waited < LOAD_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!(fuse_req_valid && !fuse_req_ready && cycle > fuse_stall_start && cycle < fuse_stall_end))
+    begin
+      msl_tb_report::error($sformatf("%s: no fuse request waited in the stall", name));
+    end else begin
+      msl_tb_report::info($sformatf("%s: request of word %0d waits", name, fuse_req_addr));
+      repeat (20) @(negedge clk);
+      tamper = 1'b1;
+      repeat (100) @(negedge clk);
+      tamper = 1'b0;
+    end
+    wait_ready(name);
+  endtask
+
   // TESTS
   bit [255:0] key0, key5, key6, key_inline;
+
+  // 66 bytes with a zero top byte lie below the P-521 order
+  function automatic void p521_key(output byte unsigned material[$]);
+    material.delete();
+    material.push_back(8'h00);
+    /*verilator unroll_disable*/
+    for (int i = 1; i < P521_BYTES; i++) material.push_back(8'(rng.next()));
+  endfunction
 
   task automatic run();
     bit [31:0] data;
@@ -912,6 +1282,102 @@ module msl_rot_tb_top;
     check_slot("tamper load waiting", 2, 0, LOAD_REFUSED, 8'h0E);
     verdict();
 
+    section("window_result_crossing");
+    keygen_across_end(31);
+    sign_across_end(31);
+    verdict();
+
+    section("reset_irq_entropy");
+    reset_irq_entropy(key_inline);
+    verdict(1);
+
+    section("reset_register_responses");
+    reset_register_responses();
+    verdict(1);
+
+    section("reset_fuse_request");
+    reset_fuse_request();
+    verdict(1);
+
+    // The first key word of a P-256 and of a P-521 image answers with an
+    // error, and the next request waits 30 cycles. Slot 3 holds a P-521 image
+    // whose neighbouring words belong to no image and answer with errors.
+    section("fuse_read_error_wait");
+    begin
+      int stall_waits;
+      fuse_clear();
+      fuse_key(0, key0);
+      fuse_bad[KEY_WORD_BASE] = 1;
+      fuse_stall_after[KEY_WORD_BASE] = 31;
+      fuse_key(1, key5);
+      p521_key(bytes);
+      fuse_image(2, 8'h02, P521_WORD_A, bytes);
+      fuse_bad[P521_WORD_A] = 1;
+      fuse_stall_after[P521_WORD_A] = 31;
+      p521_key(bytes);
+      fuse_image(3, 8'h02, P521_WORD_B, bytes);
+      fuse_bad[P521_WORD_B-1] = 1;
+      fuse_bad[P521_WORD_B+9] = 1;
+      stall_waits = fuse_stall_waits;
+      fuse_reads.delete();
+      reset_block("fuse read errors");
+      wait_ready("fuse read errors");
+      check_slot("fuse read errors", 0, 0, LOAD_REFUSED, 8'h09);
+      check_slot("fuse read errors", 1, 1, LOAD_DONE, 0);
+      check_slot("fuse read errors", 2, 0, LOAD_REFUSED, 8'h09);
+      if (fuse_stall_waits == stall_waits)
+        msl_tb_report::error("fuse read errors: no request waited through a stall");
+    end
+    verdict(1);
+
+    section("fuse_p521_key_word");
+    begin
+      int outside = 0;
+      byte unsigned point[$];
+      check_slot("P-521 key word", 3, 1, LOAD_DONE, 0);
+      reg_read(32'h080 + 4 * 3, data);
+      if (data[7:4] != 4'd3)
+        msl_tb_report::error($sformatf("P-521 key word: SLOT_STATUS[3] KEY_TYPE %0d", data[7:4]));
+      reg_read(32'h060, data);
+      if (data[1:0] != 2'b11) msl_tb_report::error($sformatf("FUSE_STATUS 0x%08x", data));
+
+      // Px above p is refused at staging, after decode has accepted the slot
+      repeat (P521_BYTES) point.push_back(8'hFF);
+      repeat (P521_BYTES) point.push_back(8'h00);
+      window_put(IN_ADDR, point);
+      write_desc(make_desc(8'h04, 8'h02, 1, 3, 32'h3E_0003, IN_ADDR, 2 * P521_BYTES, OUT_ADDR,
+                           P521_BYTES));
+      ring();
+      wait_done("P-521 slot in ECDH", status);
+      check_status("P-521 slot in ECDH", status, 8'h07);
+
+      foreach (fuse_reads[i])
+        if (fuse_reads[i] >= NUM_SLOTS && !fuse_mem.exists(fuse_reads[i])) outside++;
+      msl_tb_report::info($sformatf(
+                          "P-521 key word: %0d fuse reads outside headers and key material",
+                          outside));
+    end
+    verdict();
+
+    section("fuse_tamper_header_wait");
+    fuse_clear();
+    fuse_key(1, key5);
+    fuse_key(2, key6);
+    tamper_while_waiting("tamper while a header waits", 0);
+    check_slot("tamper while a header waits", 0, 0, LOAD_NONE, 0);
+    check_slot("tamper while a header waits", 1, 0, LOAD_REFUSED, 8'h0E);
+    check_slot("tamper while a header waits", 31, 0, LOAD_REFUSED, 8'h0E);
+    verdict(1);
+
+    section("fuse_tamper_key_wait");
+    fuse_clear();
+    fuse_key(0, key0);
+    fuse_key(1, key5);
+    tamper_while_waiting("tamper while a key word waits", 0);
+    check_slot("tamper while a key word waits", 0, 0, LOAD_REFUSED, 8'h0E);
+    check_slot("tamper while a key word waits", 1, 0, LOAD_REFUSED, 8'h0E);
+    verdict(1);
+
     // Every engine run here is a P-256 sign. Runs cut short by tamper end
     // ABORTED and are left out of the figure.
     section("sign_cycles");
@@ -937,9 +1403,15 @@ module msl_rot_tb_top;
     $display("MEASURE rot key search: %0d reads against %0d secret windows, %0d hits",
              reads_searched, secret_window.size(), key_hits);
     $display("TEST rot_key_search %s", key_hits == 0 ? "PASS" : "FAIL");
+    if (reset_port_errors == 0) $display("TEST rot_reset_ports PASS");
+    else $display("TEST rot_reset_ports FAIL %0d outputs high with rst_n low", reset_port_errors);
+    if (hold_errors == 0) $display("TEST rot_valid_held PASS");
+    else $display("TEST rot_valid_held FAIL %0d requests or responses withdrawn", hold_errors);
     $fclose(signature_file);
-    $display("TEST rot_all %s %0d errors", msl_tb_report::errors == 0 ? "PASS" : "FAIL",
-             msl_tb_report::errors);
+    begin
+      int total = msl_tb_report::errors + reset_port_errors + hold_errors;
+      $display("TEST rot_all %s %0d errors", total == 0 ? "PASS" : "FAIL", total);
+    end
   endtask
 
   initial begin

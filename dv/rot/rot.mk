@@ -4,6 +4,7 @@ ROT_CHK_F := rtl/msl_pke_rot_chk.f
 ROT_TB_DIR := $(BUILD)/rot
 # The run takes about 40 CPU-s against a build of 170 at -O1, so per-cycle code is compiled at -O1.
 # Functions split at 3,000 statements cut the build by about 30 CPU-s with the run unchanged.
+# A failed assertion does not stop the run, so every section still prints its verdict.
 ROT_VFLAGS := --binary --timing --assert -O2 --output-split-cfuncs 3000 -LDFLAGS -lcrypto -j $(JOBS) \
               -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
               --x-assign unique --x-initial unique -Wno-fatal -Irtl/pkg -Idv/common -Idv/tb $(COVERAGE_VFLAGS)
@@ -28,8 +29,9 @@ test-rot:
 	  $(VERILATOR) $(ROT_VFLAGS) --top-module msl_rot_tb_top --Mdir $(ROT_TB_DIR)/obj -o msl_rot_tb_top \
 	    -f $(ROT_F) -f $(ROT_CHK_F) $(ROT_TB_SOURCES) >$(ROT_TB_DIR)/build.log 2>&1 || \
 	    { tail -20 $(ROT_TB_DIR)/build.log; echo "TEST rot_build FAIL Verilator build"; exit 0; }; \
-	  $(ROT_TB_DIR)/obj/msl_rot_tb_top +verilator+rand+reset+2 +verilator+seed+1 \
+	  $(ROT_TB_DIR)/obj/msl_rot_tb_top +verilator+rand+reset+2 +verilator+seed+1 +verilator+error+limit+1000 \
 	    +signatures=$(ROT_TB_DIR)/rot_signatures.txt $(call coverage_file,$@) | tee $(ROT_TB_DIR)/sim.log; \
+	  grep -q "^TEST rot_all " $(ROT_TB_DIR)/sim.log || echo "TEST rot_all FAIL the run ended before its last section"; \
 	  failures=$$(grep -c "Assertion failed" $(ROT_TB_DIR)/sim.log); \
 	  if [ "$$failures" -eq 0 ]; then echo "TEST rot_assertions PASS"; \
 	  else echo "TEST rot_assertions FAIL $$failures assertion failures"; fi; \
