@@ -873,7 +873,7 @@ module msl_rot_tb_top;
       msl_tb_report::error($sformatf("%s: a result write wrapped to the window start", name));
   endtask
 
-  // Qx ends x bytes before the window end and Qy crosses it
+  // Qx ends x bytes before the window end and Qy crosses it with x bytes inside
   task automatic keygen_across_end(input int x);
     int out_addr = WINDOW_BYTES - 32 - x;
     string name = $sformatf("EC_KEYGEN with OUT_ADDR 0x%03x", out_addr);
@@ -898,7 +898,7 @@ module msl_rot_tb_top;
     check_window_end(name, out_addr, 1, qx, tail, head);
   endtask
 
-  // r ends y bytes before the window end and s crosses it
+  // r lies inside the window and s crosses its end with 32 - y bytes inside
   task automatic sign_across_end(input int y);
     int out_addr = WINDOW_BYTES - 64 + y;
     string name = $sformatf("ECDSA_SIGN with OUT_ADDR 0x%03x", out_addr);
