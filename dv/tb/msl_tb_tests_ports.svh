@@ -6,6 +6,14 @@ task wait_register_port_idle();
   while (axil.cur != null || axil.pending.size() > 0) cycles(1);
 endtask
 
+// A job that ends INVALID_OPCODE at decode
+function msl_tb_job undefined_job(int q);
+  msl_pkg::desc_t desc = make_desc(
+      UNDEFINED_OPCODE, 8'h00, 0, 0, 32'(rng.next()), host.alloc(0, 64), 64, host.alloc(0, 64), 64
+  );
+  return host.plain_job(q, desc);
+endfunction
+
 function msl_tb_burst logged_burst(bit is_write, bit [3:0] id, longint accept_cycle);
   foreach (mem.log[i])
   if (mem.log[i].is_write == is_write && mem.log[i].id == id && mem.log[i].accept_cycle == accept_cycle)
@@ -67,24 +75,7 @@ task t_reset_valid_held();
     endcase
 
     if (kind == "entropy") job = sign_job(PORTS_QUEUE, random_key(), rng.wide256());
-    else
-      job = host.plain_job(
-          PORTS_QUEUE,
-          make_desc(
-              UNDEFINED_OPCODE,
-              8'h00,
-              0,
-              0,
-              32'(rng.next()),
-              host.alloc(
-                  0, 64
-              ),
-              64,
-              host.alloc(
-                  0, 64
-              ),
-              64)
-      );
+    else job = undefined_job(PORTS_QUEUE);
     job.cpl_rule = msl_tb_job::CPL_OPTIONAL;
     if (kind == "AXI-Lite R" || kind == "AXI-Lite B") begin
       req = (kind == "AXI-Lite R") ? read_req(reg_addr(0, REG_BLOCK_ID)) :
@@ -362,124 +353,140 @@ task t_rsa_public_modulus();
 endtask
 
 // TAMPER RISE SWEPT OVER A JOB
-// An undefined opcode ends at decode, so its whole life is a few tens of
-// cycles. Tamper rises n cycles after the doorbell's write response (n = 0
-// raises it before the doorbell is sent), is held 50 cycles, and falls before
-// the next job. The status follows the rule at the ports. A fetch decision
-// lies between the cycle after the doorbell's response and the first valid
-// cycle of the descriptor read, and between those two either status may come.
+// Tamper rises n cycles after the doorbell's write response (n = 0 raises it
+// before the doorbell is sent), is held 50 cycles, and falls before the next
+// job. The status follows the rule at the ports. A fetch decision lies
+// between the cycle after the doorbell's response and the first valid cycle
+// of the descriptor read, and between those two either status may come.
 localparam int TAMPER_HOLD = 50;
 localparam int TAMPER_PASSES = 2;
+localparam int TAMPER_SIGN_STEP = 15;
+localparam int TAMPER_SIGN_LAST = 300;
 
+int tamper_must = 0;
+int keep_must = 0;
+int tamper_either = 0;
+
+// Returns whether tamper rose after the completion's W beat went valid
+task tamper_rise(bit sign, int n, string what, output bit past_end);
+  msl_tb_job job;
+  msl_tb_job jobs[$];
+  msl_tb_axil_req doorbell;
+  msl_tb_burst fetch, cpl;
+  longint rise, response, shown_aw, shown_w;
+  bit [7:0] own = sign ? 8'h00 : 8'h01;
+  past_end = 0;
+  if (sign) job = sign_job(PORTS_QUEUE, random_key(), rng.wide256());
+  else job = undefined_job(PORTS_QUEUE);
+  job.allowed.push_back(8'h0E);
+  host.put_desc(PORTS_QUEUE, job);
+  wait_register_port_idle();
+  if (n == 0) begin
+    ep.tamper = 1;
+    rise = cycle + 1;
+    cycles(1);
+  end
+  doorbell = doorbell_req(PORTS_QUEUE);
+  axil.push(doorbell);
+  while (!(axil.cur == doorbell && axil.b_fire) && !doorbell.done) cycles(1);
+  response = cycle;
+  if (n > 0) begin
+    cycles(n - 1);
+    ep.tamper = 1;
+    rise = cycle + 1;
+  end
+  cycles(TAMPER_HOLD);
+  ep.tamper = 0;
+  jobs.push_back(job);
+  host.wait_jobs(jobs, 200_000, what);
+  cycles(20);
+  if (!job.done) return;
+
+  fetch = logged_burst(0, 4'd0, job.fetch_cycle);
+  cpl   = logged_burst(1, 4'd0, job.cpl_aw_cycle);
+  if (fetch == null || cpl == null || cpl.shown.size() == 0) begin
+    msl_tb_report::error($sformatf("%s: descriptor read or completion write not in the log", what));
+    return;
+  end
+  shown_aw = cpl.shown_cycle;
+  shown_w  = cpl.shown[0];
+  if (rise <= response || shown_w < rise) begin
+    keep_must++;
+    if (job.status != own)
+      msl_tb_report::error($sformatf(
+                           "%s: completed %s, tamper first sampled in cycle %0d, doorbell answered in %0d, completion W first valid in %0d",
+                           what,
+                           status_name(
+                               job.status
+                           ),
+                           rise,
+                           response,
+                           shown_w
+                           ));
+  end else if (fetch.shown_cycle <= rise && shown_aw >= rise) begin
+    tamper_must++;
+    if (job.status != 8'h0E)
+      msl_tb_report::error($sformatf(
+                           "%s: completed %s, descriptor read valid in cycle %0d, tamper first sampled in %0d, completion AW first valid in %0d",
+                           what,
+                           status_name(
+                               job.status
+                           ),
+                           fetch.shown_cycle,
+                           rise,
+                           shown_aw
+                           ));
+  end else begin
+    tamper_either++;
+  end
+  past_end = (rise > shown_w);
+endtask
+
+// An undefined opcode ends at decode, so its whole life is swept one cycle at
+// a time. A P-256 sign is swept at a coarser step over its fetch, staging and
+// the start of its program, where an abort ends it quickly.
 task t_tamper_sweep();
-  int must_tamper = 0;
-  int must_keep = 0;
-  int either = 0;
   mem.rd_lat_min   = 3;
   mem.rd_lat_max   = 3;
   mem.aw_ready_pct = 50;
   mem.w_ready_pct  = 50;
+  sb.nonce_search  = 1;
   start();
   host.setup_queue(PORTS_QUEUE, 0, 3);
   for (int pass = 0; pass < TAMPER_PASSES; pass++) begin
     int past_end = 0;
     for (int n = 0; past_end < 3 && n < 400; n++) begin
-      msl_tb_job job;
-      msl_tb_job jobs[$];
-      msl_tb_axil_req doorbell;
-      msl_tb_burst fetch, cpl;
-      longint rise, response, shown_aw, shown_w;
-      string what = $sformatf("tamper %0d cycles after the doorbell, pass %0d", n, pass);
-      job = host.plain_job(
-          PORTS_QUEUE,
-          make_desc(
-              UNDEFINED_OPCODE,
-              8'h00,
-              0,
-              0,
-              32'(rng.next()),
-              host.alloc(
-                  0, 64
-              ),
-              64,
-              host.alloc(
-                  0, 64
-              ),
-              64)
-      );
-      job.allowed.push_back(8'h0E);
-      host.put_desc(PORTS_QUEUE, job);
-      wait_register_port_idle();
-      if (n == 0) begin
-        ep.tamper = 1;
-        rise = cycle + 1;
-        cycles(1);
-      end
-      doorbell = doorbell_req(PORTS_QUEUE);
-      axil.push(doorbell);
-      while (!(axil.cur == doorbell && axil.b_fire) && !doorbell.done) cycles(1);
-      response = cycle;
-      if (n > 0) begin
-        cycles(n - 1);
-        ep.tamper = 1;
-        rise = cycle + 1;
-      end
-      cycles(TAMPER_HOLD);
-      ep.tamper = 0;
-      jobs.push_back(job);
-      host.wait_jobs(jobs, 20_000, what);
-      cycles(20);
-      if (!job.done) continue;
-
-      fetch = logged_burst(0, 4'd0, job.fetch_cycle);
-      cpl   = logged_burst(1, 4'd0, job.cpl_aw_cycle);
-      if (fetch == null || cpl == null || cpl.shown.size() == 0) begin
-        msl_tb_report::error($sformatf(
-                             "%s: descriptor read or completion write not in the log", what));
-        continue;
-      end
-      shown_aw = cpl.shown_cycle;
-      shown_w  = cpl.shown[0];
-      if (rise <= response || shown_w < rise) begin
-        must_keep++;
-        if (job.status != 8'h01)
-          msl_tb_report::error($sformatf(
-                               "%s: completed %s, tamper first sampled in cycle %0d, doorbell answered in %0d, completion W first valid in %0d",
-                               what,
-                               status_name(
-                                   job.status
-                               ),
-                               rise,
-                               response,
-                               shown_w
-                               ));
-      end else if (fetch.shown_cycle <= rise && shown_aw >= rise) begin
-        must_tamper++;
-        if (job.status != 8'h0E)
-          msl_tb_report::error($sformatf(
-                               "%s: completed %s, descriptor read valid in cycle %0d, tamper first sampled in %0d, completion AW first valid in %0d",
-                               what,
-                               status_name(
-                                   job.status
-                               ),
-                               fetch.shown_cycle,
-                               rise,
-                               shown_aw
-                               ));
-      end else begin
-        either++;
-      end
-      if (rise > shown_w) past_end++;
+      bit after;
+      tamper_rise(0, n, $sformatf(
+                  "undefined opcode, tamper %0d cycles after the doorbell, pass %0d", n, pass),
+                  after);
+      if (after) past_end++;
     end
   end
   msl_tb_report::info($sformatf(
-                      "tamper sweep: %0d completions had to say TAMPER, %0d had to keep their status, %0d could say either",
-                      must_tamper,
-                      must_keep,
-                      either
+                      "undefined opcode: %0d completions had to say TAMPER, %0d had to keep their status, %0d could say either",
+                      tamper_must,
+                      keep_must,
+                      tamper_either
                       ));
-  if (must_tamper == 0 || must_keep == 0)
-    msl_tb_report::error("tamper sweep: the rises did not span the job's life");
+  if (tamper_must == 0 || keep_must == 0)
+    msl_tb_report::error("undefined opcode: the rises did not span the job's life");
+
+  tamper_must = 0;
+  keep_must = 0;
+  tamper_either = 0;
+  for (int n = TAMPER_SIGN_STEP; n <= TAMPER_SIGN_LAST; n += TAMPER_SIGN_STEP) begin
+    bit after;
+    tamper_rise(1, n, $sformatf("P-256 sign, tamper %0d cycles after the doorbell", n), after);
+  end
+  msl_tb_report::info($sformatf(
+                      "P-256 sign: %0d completions had to say TAMPER, %0d had to keep their status, %0d could say either",
+                      tamper_must,
+                      keep_must,
+                      tamper_either
+                      ));
+  if (tamper_must == 0)
+    msl_tb_report::error("P-256 sign: no rise came while the job was in flight");
   drain();
 endtask
 
