@@ -3,7 +3,7 @@ module msl_keystore_formal
   import msl_pkg::*;
 #(
     parameter bit LOADED_KEY = 1'b0,  // the zeroization cover needs a valid key
-    parameter bit SWEEP_ONLY = 1'b0,  // no copies or tamper
+    parameter bit SWEEP_ONLY = 1'b0,  // no copies, tamper or beats of cancelled loads
     parameter bit ACK_BOUND  = 1'b0   // no loads either, and the bound of a set's ack
 ) (
     input logic clk,
@@ -35,7 +35,7 @@ module msl_keystore_formal
     input slot_t                     ld_slot,
     input logic      [          8:0] ld_word,
     input logic      [          1:0] ld_data,    // the bits kept by the RAM stand-in
-    input logic      [         15:0] ld_gen,
+    input logic                      ld_stale,   // a beat of the slot's cancelled load
     input logic                      ld_commit,
     input logic                      ld_cancel,
 
@@ -89,7 +89,6 @@ module msl_keystore_formal
   assign key.ld_slot   = ld_slot;
   assign key.ld_word   = ld_word;
   assign key.ld_data   = 64'(ld_data);
-  assign key.ld_gen    = ld_gen;
   assign key.ld_commit = ld_commit;
   assign key.ld_cancel = ld_cancel;
 
@@ -124,21 +123,22 @@ module msl_keystore_formal
 
   // LOAD PROTOCOL
   // Words go only to a slot that this port reserved and has not closed, one
-  // load at a time, with any generation. A slot can have several loads open,
-  // because a load cancelled by a zeroization runs on while the slot is
-  // reserved again. The slot's live load is the one its latest reservation
-  // started, until it closes or the slot is zeroized, and only its beats may
-  // reach the slot. The words of one row of the live load arrive together, so
-  // the watched row is not written again in a load once another row has
-  // followed it.
+  // load at a time. A load cancelled by a zeroization runs on while the slot
+  // can be reserved again, so a beat carries either the generation of the
+  // slot's live load or that of its latest cancelled one. The live load is
+  // the one that the latest reservation started, until it closes or the slot
+  // is zeroized, and only its beats may reach the slot. The words of one row
+  // of the live load arrive together, so the watched row is not written again
+  // in a load once another row has followed it.
   logic                  rsv_take;
   logic                  ld_beat;
   logic                  ld_live;
   logic                  ld_word_beat;
   logic                  ld_close;
+  logic  [         15:0] ld_gen;
   logic  [NUM_SLOTS-1:0] live_open;
-  logic  [         15:0] live_gen      [NUM_SLOTS];
-  logic  [          1:0] loads_open    [NUM_SLOTS];
+  logic  [NUM_SLOTS-1:0] stale_open;
+  logic  [         15:0] stale_gen     [NUM_SLOTS];
   logic                  load_active;
   slot_t                 load_slot;
   logic                  watch_hit;
@@ -147,7 +147,9 @@ module msl_keystore_formal
 
   assign rsv_take = key.rsv_ready && key.rsv_ok;
   assign ld_beat = ld_valid && key.ld_ready;
-  assign ld_live = live_open[ld_slot] && (ld_gen == live_gen[ld_slot]) && !u_keystore.zero_now[ld_slot];
+  assign ld_gen = ld_stale ? stale_gen[ld_slot] : key.slot_gen[ld_slot];
+  assign key.ld_gen = ld_gen;
+  assign ld_live = live_open[ld_slot] && (ld_gen == key.slot_gen[ld_slot]) && !u_keystore.zero_now[ld_slot];
   assign ld_word_beat = ld_beat && ld_live && !ld_cancel;
   assign ld_close = ld_beat && (ld_cancel || ld_commit);
   assign watch_hit = (ld_slot == watch_slot) && (ld_word[8:3] == watch_row);
@@ -156,19 +158,22 @@ module msl_keystore_formal
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         live_open[s]  <= 1'b0;
-        live_gen[s]   <= '0;
-        loads_open[s] <= '0;
+        stale_open[s] <= 1'b0;
+        stale_gen[s]  <= '0;
       end else begin
         if (u_keystore.zero_now[s]) begin
           live_open[s] <= 1'b0;
         end else if (rsv_take && rsv_slot == slot_t'(s)) begin
           live_open[s] <= 1'b1;
-          live_gen[s]  <= key.rsv_gen;
-        end else if (ld_close && ld_live && ld_slot == slot_t'(s)) begin
+        end else if (ld_close && !ld_stale && ld_slot == slot_t'(s)) begin
           live_open[s] <= 1'b0;
         end
-        loads_open[s] <= loads_open[s] + 2'(rsv_take && rsv_slot == slot_t'(s))
-            - 2'(ld_close && ld_slot == slot_t'(s));
+        if (u_keystore.zero_now[s] && live_open[s]) begin
+          stale_open[s] <= 1'b1;
+          stale_gen[s]  <= key.slot_gen[s];
+        end else if (ld_close && ld_stale && ld_slot == slot_t'(s)) begin
+          stale_open[s] <= 1'b0;
+        end
       end
     end
   end
@@ -195,14 +200,21 @@ module msl_keystore_formal
   end
 
   always_comb begin
-    if (rsv_take) assume (loads_open[rsv_slot] != '1);
     if (ld_valid) begin
-      assume (loads_open[ld_slot] != '0);
+      assume (ld_stale ? stale_open[ld_slot] : live_open[ld_slot]);
       assume (ld_word < 9'(SLOT_WORDS));
       assume (!(ld_commit && ld_cancel));
       if (load_active) assume (ld_slot == load_slot);
       if (ld_live && watch_hit && !ld_cancel) assume (!watch_left);
     end
+  end
+
+  // Generation of the beats that filled the row buffer
+  logic [15:0] row_gen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) row_gen <= '0;
+    else if (ld_word_beat) row_gen <= ld_gen;
   end
 
   // Expected contents of the watched row: zeros from the reservation on, then the words loaded
@@ -346,7 +358,7 @@ module msl_keystore_formal
 
   if (SWEEP_ONLY) begin : g_sweep_only
     always_comb begin
-      assume (!tamper && !cp_valid);
+      assume (!tamper && !cp_valid && !(ld_valid && ld_stale));
       if (ACK_BOUND) assume (!ld_valid);
     end
   end
@@ -388,8 +400,7 @@ module msl_keystore_formal
       end
       if (u_keystore.load_write) begin
         load_write_of_live_load :
-        assert (key.slot_loading[u_keystore.buf_slot] &&
-                key.slot_gen[u_keystore.buf_slot] == u_keystore.buf_gen);
+        assert (key.slot_loading[u_keystore.buf_slot] && key.slot_gen[u_keystore.buf_slot] == row_gen);
       end
     end
   end

@@ -29,7 +29,6 @@ module msl_keystore_chk
     input logic      [          3:0]       sweep_row,
     input logic                            load_write,
     input slot_t                           load_slot,
-    input logic      [         15:0]       load_gen,
     input logic      [NUM_SLOTS-1:0]       zero_now,
     input key_type_t                       slot_type   [NUM_SLOTS],
     input logic      [         15:0]       slot_gen    [NUM_SLOTS],
@@ -269,9 +268,18 @@ module msl_keystore_chk
     end
   end
 
+  // The buffered row was filled by beats of one generation, and it is written only while its
+  // slot is still LOADING at that generation
+  logic [15:0] row_gen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) row_gen <= '0;
+    else if (ld_beat && beat_live && !ld_cancel) row_gen <= ld_gen;
+  end
+
   load_write_of_live_load :
   assert property (@(posedge clk) disable iff (!rst_n)
-      load_write |-> slot_loading[load_slot] && (slot_gen[load_slot] == load_gen));
+      load_write |-> slot_loading[load_slot] && (slot_gen[load_slot] == row_gen));
 
   refused_close_revoked :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -338,7 +346,6 @@ bind msl_keystore msl_keystore_chk u_msl_keystore_chk (
     .sweep_row   (sweep_row),
     .load_write  (load_write),
     .load_slot   (buf_slot),
-    .load_gen    (buf_gen),
     .zero_now    (zero_now),
     .slot_type   (slot_type),
     .slot_gen    (slot_gen),

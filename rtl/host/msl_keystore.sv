@@ -82,7 +82,7 @@ module msl_keystore
   row_t                        ld_row;
   logic                        buf_valid;
   slot_t                       buf_slot;
-  gen_t                        buf_gen;
+  logic                        buf_dead;  // slot zeroized since the row's words came
   row_t                        buf_row;
   row_words_t                  buf_data;
   row_words_t                  buf_base;
@@ -276,7 +276,7 @@ module msl_keystore
   assign ld_word_beat = ld_beat && ld_live && !key.ld_cancel;
   assign ld_refused_close = ld_beat && !ld_live && (key.ld_commit || key.ld_cancel);
   assign ld_row = key.ld_word[8:3];
-  assign buf_live = slot_loading[buf_slot] && (slot_gen[buf_slot] == buf_gen) && !zero_now[buf_slot];
+  assign buf_live = slot_loading[buf_slot] && !buf_dead && !zero_now[buf_slot];
   assign flush_needed = buf_valid && ((buf_slot != key.ld_slot) || (buf_row != ld_row));
   assign flush_write = ld_word_beat && flush_needed && buf_live;
   assign commit_exec = commit_pending && !sweep_write;
@@ -289,7 +289,6 @@ module msl_keystore
     if (!rst_n) begin
       buf_valid      <= 1'b0;
       buf_slot       <= '0;
-      buf_gen        <= '0;
       buf_row        <= '0;
       buf_data       <= '0;
       commit_pending <= 1'b0;
@@ -308,7 +307,6 @@ module msl_keystore
       end else if (ld_word_beat) begin
         buf_valid                  <= 1'b1;
         buf_slot                   <= key.ld_slot;
-        buf_gen                    <= key.ld_gen;
         buf_row                    <= ld_row;
         buf_data                   <= buf_base;
         buf_data[key.ld_word[2:0]] <= key.ld_data;
@@ -324,6 +322,13 @@ module msl_keystore
         buf_data  <= '0;
       end
     end
+  end
+
+  // A commit held back by the sweep keeps its row while its slot is zeroized, and the slot
+  // can be reserved again before the commit runs, so the row is marked dead then.
+  always_ff @(posedge clk) begin
+    if (!rst_n || ld_word_beat) buf_dead <= 1'b0;
+    else if (buf_valid && zero_now[buf_slot]) buf_dead <= 1'b1;
   end
 
   // PER-SLOT STATE
