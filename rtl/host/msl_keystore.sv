@@ -332,6 +332,9 @@ module msl_keystore
   end
 
   // PER-SLOT STATE
+  // A request that lands as the sweep clears a slot's last row leaves the slot unmarked. The
+  // slot was marked for the whole sweep, so nothing has written it since its first row was
+  // cleared, and marking it again would hold it for a further pass over every slot.
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -345,7 +348,7 @@ module msl_keystore
         if (zero_now[s]) begin
           slot_valid[s]   <= 1'b0;
           slot_loading[s] <= 1'b0;
-          zero_mark[s]    <= 1'b1;
+          zero_mark[s]    <= !(sweep_clear && (sweep_slot == slot_t'(s)));
           slot_type[s]    <= KEY_NONE;
           slot_owner[s]   <= '0;
           slot_gen[s]     <= slot_gen[s] + gen_t'(1);

@@ -1483,7 +1483,7 @@
   // inlines a task into its caller, so one process calling every case would
   // compile as one very large function.
   localparam int unsigned DISPATCH_CASES = 20;
-  localparam string CASE_NAMES[28] = '{
+  localparam string CASE_NAMES[29] = '{
       "decode_order",
       "key_load",
       "early_end",
@@ -1511,7 +1511,8 @@
       "key_sets",
       "key_set_commands",
       "flr_reload",
-      "flr_reload_cancel"
+      "flr_reload_cancel",
+      "request_at_sweep_end"
   };
 
   int case_turn = -1;

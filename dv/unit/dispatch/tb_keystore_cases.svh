@@ -231,6 +231,44 @@
     end_case("keystore_flr_reload_cancel");
   endtask
 
+  // REQUEST AT THE END OF A SWEEP
+  // A command marks every slot, and a second one lands in the cycle in which
+  // the sweep clears the last row of the last slot of that pass. That slot is
+  // clear and must not wait a further pass, which would take it past the
+  // zeroization bound of the checker.
+  task automatic case_request_at_sweep_end();
+    slot_t last;
+    longint start;
+    logic landed;
+    begin_case();
+    reset_all();
+    @(negedge clk);
+    last = u_keystore.sweep_slot - slot_t'(1);
+    key_cmd_valid = 1'b1;
+    key_cmd_all = 1'b1;
+    key_cmd_slot = '0;
+    @(negedge clk);
+    key_cmd_valid = 1'b0;
+    start = cycle;
+    while (!(u_keystore.zero_mark[last] && u_keystore.sweep_slot == last &&
+             u_keystore.sweep_row == SWEEP_ROW_BEFORE_LAST) && cycle - start < 600) begin
+      @(negedge clk);
+    end
+    key_cmd_valid = 1'b1;
+    @(negedge clk);
+    key_cmd_valid = 1'b0;
+    landed = u_keystore.zero_now[last] && u_keystore.sweep_clear && (u_keystore.sweep_slot == last);
+    check(landed, $sformatf("second command did not land as the sweep cleared slot %0d", last));
+    $display("MEASURE keystore_request_at_sweep_end_cycle %0d (slot %0d)", cycle - start, last);
+    @(negedge clk);
+    check(!u_keystore.zero_mark[last], $sformatf("slot %0d marked again as its sweep ended", last));
+    start = cycle;
+    while (key_busy && cycle - start < 1000) @(negedge clk);
+    check(!key_busy && cycle - start <= 512, $sformatf(
+          "slots clear %0d cycles after the second command, bound 512", cycle - start));
+    end_case("keystore_request_at_sweep_end");
+  endtask
+
   function automatic int case_index(input string name);
     foreach (CASE_NAMES[k]) if (CASE_NAMES[k] == name) return k;
     return -1;
@@ -249,5 +287,13 @@
     turn = case_index("flr_reload_cancel");
     wait (case_turn == turn);
     case_flr_reload_cancel();
+    case_turn = -1;
+  end
+
+  initial begin
+    int turn;
+    turn = case_index("request_at_sweep_end");
+    wait (case_turn == turn);
+    case_request_at_sweep_end();
     case_turn = -1;
   end
