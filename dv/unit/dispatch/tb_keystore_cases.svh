@@ -1,7 +1,7 @@
   // LOADS THAT OUTLIVE THEIR SLOT
   // A load cancelled by an FLR keeps sending after the slot has been reserved
   // again. The cases drive the solo store's load port with the generation of
-  // each load. The dispatcher's other users of that store load the live
+  // each load. The other loads of the solo store (solo_load) write the live
   // reservation, so they send the slot's own generation.
   logic solo_gen_own = 1'b0;
   logic [15:0] solo_gen = '0;
