@@ -410,32 +410,36 @@ task tamper_rise(bit sign, int n, string what, output bit past_end);
   end
   shown_aw = cpl.shown_cycle;
   shown_w  = cpl.shown[0];
+  msl_tb_report::info($sformatf(
+                      "%s: %s, doorbell answered in cycle %0d, descriptor read valid in %0d, tamper first sampled in %0d, completion AW and W first valid in %0d and %0d",
+                      what,
+                      status_name(
+                          job.status
+                      ),
+                      response,
+                      fetch.shown_cycle,
+                      rise,
+                      shown_aw,
+                      shown_w
+                      ));
   if (rise <= response || shown_w < rise) begin
     keep_must++;
     if (job.status != own)
       msl_tb_report::error($sformatf(
-                           "%s: completed %s, tamper first sampled in cycle %0d, doorbell answered in %0d, completion W first valid in %0d",
+                           "%s: completed %s, where the rule keeps %s",
                            what,
                            status_name(
                                job.status
                            ),
-                           rise,
-                           response,
-                           shown_w
+                           status_name(
+                               own
+                           )
                            ));
   end else if (fetch.shown_cycle <= rise && shown_aw >= rise) begin
     tamper_must++;
     if (job.status != 8'h0E)
-      msl_tb_report::error($sformatf(
-                           "%s: completed %s, descriptor read valid in cycle %0d, tamper first sampled in %0d, completion AW first valid in %0d",
-                           what,
-                           status_name(
-                               job.status
-                           ),
-                           fetch.shown_cycle,
-                           rise,
-                           shown_aw
-                           ));
+      msl_tb_report::error(
+          $sformatf("%s: completed %s, where the rule says TAMPER", what, status_name(job.status)));
   end else begin
     tamper_either++;
   end
