@@ -235,14 +235,17 @@ pass.
   context, RSA KEY_LOAD through a context with the slot written from the
   context after the load program and the reservation cancelled on every
   other end, range checks while staging (inline d, verify r and s, point
-  coordinates below p, RSA m < N, RSA_PUBLIC e odd and above 1), entropy
+  coordinates below p, RSA m < N, RSA_PUBLIC N odd with a nonzero top word
+  and e odd and above 1), entropy
   staging, double buffering, unload of one or two fields of any size, early
   ends, function resets of a whole set of functions at once, and tamper.
   Each engine is scored by when a new job
   could start on it, counting the programs already waiting for it.
 - Key store: 32 slots of 384 words, zeroization of all slots in under 512
   cycles, of the slots of every FLR function of a reset set in one sweep,
-  generation counts, reservations for KEY_LOAD.
+  generation counts, reservations for KEY_LOAD. Each load beat carries the
+  generation its reservation gave, so the beats of a load cancelled by a
+  zeroization are refused and the slot can be reserved again at once.
 - Engine: word-serial CIOS Montgomery multiplier for moduli up to 4,096 bits
   with 14 product slots, eight lanes and result forwarding that follows the
   producer's resolve row by row, split into slot control, operand store,
@@ -268,18 +271,20 @@ pass.
   completion block, doorbell, busy and done status, `irq` with enable and
   write-one-to-clear status, a 4 KiB operand window that refuses writes while
   a job uses it, and a fuse loader that runs a KEY_LOAD for each fuse image
-  before the block reports READY.
+  before the block reports READY. A fuse request is held with its address
+  until `fuse_req_ready`, and only words that hold header or key bytes are
+  read.
 
 ## Tests
 
 | target | what it runs |
 |---|---|
-| `test-top` | class-based testbench of `msl_pke` with the reference model and scoreboard: registers, decode statuses, rings and phase, DESC_ERROR, completion-write errors, disable and rebind, FLR, reset in mid-traffic, backpressure, key slots, P-256 sign, random traffic, and one test per feature of the other opcodes (RSA public and CRT sign through KEY_LOAD, ECDSA verify with its corner cases, ECDH, key generation, X25519, range-check refusals at every curve). Reset sets: all 63 VFs reset in one cycle with jobs in every stage, staggered and repeated FLRs, an FLR beside a falling enable, a PF FLR behind a VF set, FLR and tamper in one cycle, each kind of reset alone followed by an access in its first cycle. The meets of a disable with a rising enable, with a completion already begun, with tamper, and of KEY_LOADs with FLRs and disables (`meet_*`). Fault checks: a bit flipped in the operand RAM before the on-curve check ends FAULT with no result bytes (`fault_ec` in `test-top-one-engine`; `fault_x25519` and `fault_rsa` in `test-top-long`). Every W beat is searched for 8 bytes of any secret the testbench has seen, and undefined opcodes and sizes end INVALID_OPCODE or INVALID_SIZE |
-| `test-top-one-engine` | the same testbench on the one-engine build: constant time of P-256 sign and RSA-2048 CRT sign (`ctime`, `ct_rsa_sign`), `fault_ec` and `key_access` |
+| `test-top` | class-based testbench of `msl_pke` with the reference model and scoreboard: registers, decode statuses, rings and phase, DESC_ERROR, completion-write errors, disable and rebind, FLR, reset in mid-traffic, backpressure, key slots, P-256 sign, random traffic, and one test per feature of the other opcodes (RSA public and CRT sign through KEY_LOAD, ECDSA verify with its corner cases, ECDH, key generation, X25519, range-check refusals at every curve). Reset sets: all 63 VFs reset in one cycle with jobs in every stage, staggered and repeated FLRs, an FLR beside a falling enable, a PF FLR behind a VF set, FLR and tamper in one cycle, each kind of reset alone followed by an access in its first cycle. The meets of a disable with a rising enable, with a completion already begun, with tamper, and of KEY_LOADs with FLRs and disables (`meet_*`). Fault checks: a bit flipped in the operand RAM before the on-curve check ends FAULT with no result bytes (`fault_ec` in `test-top-one-engine`; `fault_x25519` and `fault_rsa` in `test-top-long`). Every W beat is searched for 8 bytes of any secret the testbench has seen, and undefined opcodes and sizes end INVALID_OPCODE or INVALID_SIZE. In every cycle of `rst_n` low of every test a monitor checks that no ready or valid output is high and no handshake is made. `result_error` answers result write bursts with SLVERR while a later field is still being sent, and a field split at 4 KiB, on four engines as well |
+| `test-top-one-engine` | the same testbench on the one-engine build: constant time of P-256 sign and RSA-2048 CRT sign (`ctime`, `ct_rsa_sign`), `fault_ec` and `key_access`, and the rules at the ports: result-write errors (`result_error`), RSA_PUBLIC refusals of even and short moduli with their cycles and AXI sequence (`rsa_public_modulus`), a tamper rise swept one cycle at a time over a decode-ended job and over the start of a P-256 sign (`tamper_sweep`), each valid or ready output left waiting as `rst_n` falls (`reset_valid_held`), CONFIG refusals on a disabled IDLE queue (`cfg_ignored_idle`), and reset sets of four VFs beside another VF's RSA_PUBLIC (`flr_sets_behind`) |
 | `test-top-scaling` | the testbench's scaling test on the `test-top` build and on a one-engine build: 16 P-256 signs from 16 queues on 4 functions, every signature checked, and the ratio of the two sign rates against 3.6 |
 | `test-top-long` (`make regress`) | the same testbench: four-engine scaling against a one-engine build, mixed traffic with RSA_PUBLIC jobs and with RSA-2048 and RSA-4096 CRT signs, the longest reset set with every burst at the memory bound, FLR and tamper at every stage of a job, sign, verify, ECDH and key generation at P-384 and P-521, RSA-3072 and RSA-4096, and the constant-time sweeps over 64 random keys and every edge value |
 | `test-pke-smoke` | the testbench's smoke test (one job of each kind, READY after reset) on the `test-top` build |
-| `test-rot` | `msl_pke_rot` with a model: fuse loading with read errors and bad keys, sign with inline and fuse keys, window and doorbell writes during a job, irq, tamper in mid-job and mid-load, first access after reset |
+| `test-rot` | `msl_pke_rot` with a model: fuse loading with read errors and bad keys, sign with inline and fuse keys, window and doorbell writes during a job, irq, tamper in mid-job and mid-load, first access after reset, result fields that cross the window end, fuse requests held across read errors and tamper, a P-521 image after a failing word, and outputs left waiting as `rst_n` falls. Monitors check every port in every cycle of `rst_n` low and every fuse request and register response until its handshake |
 | `test-engine-sign`, `test-engine-sign-sweep` (`make regress`) | one engine through its staging port, P-256 sign against OpenSSL over one random key (64 in the sweep), the edge values and aborts |
 | `test-ct-pair`, `test-ct-pair-full` (`make regress`) | two engines signing P-256 side by side on different keys and entropy, every control and handshake signal compared each cycle by a concurrent assertion, over 3 pairs (6 in the full run) |
 | `test-engine-ec`, `test-engine-ec-p521` and `test-engine-ec-sweep` (`make regress`) | ECDSA verify, key generation, ECDH, KEY_LOAD and the P-384 and P-521 signs at the engine ports against OpenSSL: edge scalars, verify corner cases (the point at infinity, Q = -G, the crafted (r + n) signature), one or 64 random keys per program, and the on-curve fault check (a bit of the point flipped in the operand RAM ends FAULT at the program's fixed length) for P-256 sign, ECDH and key generation and P-384 key generation. The X25519 and RSA benches fault the ladder relation and the verify-after-sign the same way |
@@ -296,7 +301,8 @@ pass.
 Signatures produced by `test-top`, `test-rot`, `test-engine-sign` and
 `test-engine-rsa` are verified again by Python `cryptography` inside the
 target. Every clocked bench ends a hang with a failing verdict from its own
-cycle watchdog.
+cycle watchdog. Every Verilator bench of the RTL starts from random initial state
+(`+verilator+rand+reset+2`) with a fixed `+verilator+seed` per target.
 
 `make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the
 tree and runs the row's unit bench. The rows are deliberate test bugs,
@@ -869,12 +875,10 @@ Each line is a failing test, a missed target or a feature not built yet.
   `qm_cpl_kept_then_flr`). Before the register block told the queue manager
   which FLRs wait, such a completion went out, and the queue-manager checker
   allowed it. The case has no top-level test.
-- `meet_key_load` fails: after an FLR of VF 2 cancels a PF KEY_LOAD whose
-  mask holds VF 2, the slot reads empty in the first cycle after
-  `flr_done[2]`, but a new KEY_LOAD of that slot ends KEY_ACCESS while the
-  cancelled load still runs (about 8,800 cycles). Once the cancelled load
-  has ended, the slot loads as usual. The specification lets the empty slot
-  be reserved at once.
+- Random initial state in Verilator 5.052 gives every entry of an unpacked
+  array the same value (seen on a 256-entry array at two seeds), so a read
+  of the wrong unwritten entry of such an array returns the same value as
+  the right one and is not seen by that means.
 - The memory master takes a client request from copies made in the cycle
   before the handshake, so its ready outputs do not depend on the request
   inputs, and each request is taken one cycle later than before. The top
