@@ -669,9 +669,11 @@ first cycle after ``flr_done``.
        ``test-keystore`` case ``key_sets`` (a KEY_LOAD whose target meets the
        FLR part of a set ends KEY_REVOKED, one whose target is only disabled
        runs on). ``test-top`` case ``meet_key_load`` checks the slot state, the
-       status and ``flr_done`` in order, and fails: a new KEY_LOAD of the slot
-       that reads empty ends KEY_ACCESS while the cancelled load still runs
-       (a known issue)
+       status and ``flr_done`` in order, and that a new KEY_LOAD of the slot
+       rung in the first cycle after ``flr_done`` ends SUCCESS while the
+       cancelled load still runs. ``test-keystore`` cases ``flr_reload`` and
+       ``flr_reload_cancel`` check that no beat of the cancelled load reaches
+       the slot
 
 Landed design
 -------------

@@ -372,13 +372,13 @@ from the unit and root-of-trust benches only.
 
 | unit | line points | branch points | return arms set aside |
 |---|---|---|---|
-| `rtl/host` | 96.7 % (550 of 569) | 96.6 % (797 of 825) | 28 |
+| `rtl/host` | 96.9 % (557 of 575) | 96.9 % (805 of 831) | 28 |
 | `rtl/engine` | 98.0 % (445 of 454) | 98.5 % (863 of 876) | 14 |
-| `rtl/rot` | 92.0 % (81 of 88) | 92.3 % (168 of 182) | 0 |
+| `rtl/rot` | 93.2 % (82 of 88) | 94.1 % (177 of 188) | 0 |
 | `rtl/lib` | 100.0 % (9 of 9) | 100.0 % (18 of 18) | 0 |
 | `rtl/top` | no points | no points | 0 |
-| `msl_pke` build, every file of its list | 97.3 % (1,004 of 1,032) | 97.6 % (1,678 of 1,719) | 42 |
-| `msl_pke_rot` build, every file of its list | 96.6 % (799 of 827) | 96.7 % (1,429 of 1,478) | 33 |
+| `msl_pke` build, every file of its list | 97.4 % (1,011 of 1,038) | 97.7 % (1,686 of 1,725) | 42 |
+| `msl_pke_rot` build, every file of its list | 96.8 % (804 of 831) | 96.9 % (1,440 of 1,486) | 33 |
 
 `rtl/top` is not held to the threshold: `msl_pke` holds instances and one
 continuous assignment, and Verilator counts no point in it. Modules under
@@ -417,7 +417,7 @@ checkers, so every build that takes `--coverage-user` counts them.
 | every opcode with every size, every status | covergroup `job_end_cg` in `msl_dispatch_chk`, sampled at each job end: 8 opcodes, 7 sizes, their 56 pairs, 15 statuses, and the 26 pairs with a program ending SUCCESS | 112 bins | 111 |
 | queue states and the phase wrap | `msl_qm_chk`: CQ phase wrap to 0 and back to 1, a completion written with phase 0, a queue with work held by its own cap, by its function's cap and by CQ space, stopped by a descriptor error and by a completion-write error, dropped by a reset, ring restarted, idle, descriptor read error | 12 | 12 |
 | each DMA error on each channel | `msl_dma_chk`: SLVERR and DECERR on descriptor reads, operand reads, completion writes and result writes, and the error flag delivered to each of the four clients | 12 | 11 |
-| every kind of reset meeting every job stage | `msl_dispatch_chk`: FLR, falling enable, PF FLR, tamper rise and block reset, each in the first cycle of the reset, against a job of a hit function in decode, the dispatcher queue, staging, a staged context, a running context and the end register | 30 | 20 |
+| every kind of reset meeting every job stage | `msl_dispatch_chk`: FLR, falling enable, PF FLR, tamper rise and block reset, each in the first cycle of the reset, against a job of a hit function in decode, the dispatcher queue, staging, a staged context, a running context and the end register | 30 | 23 |
 | the multiplier's accumulator bypass | `msl_mmul_chk` (`accumulator_bypass_taken`, and four more on the streamed start, the copy and the scrub) | 5 | 5 |
 | scoreboard stalls of each unit | `msl_seq_chk`: read-after-write, write-after-read and write-after-write stalls of the multiplier, add/subtract and scalar commands, and stalls on a busy tag and a pending flag | 11 | 9 |
 
@@ -475,7 +475,7 @@ each with its reason there.
 | Key store acknowledgement of an FLR set while the PF zeroizes another slot and the set's own slot as each sweep ends | at most 512 cycles | 57 | `test-keystore` |
 | READY after reset | at most 1,024 cycles | 399, counted from the previous reset release (about 9 cycles early) | `test-pke-smoke` |
 | Reads and writes outstanding on AXI | 16 and 8 | 16 and 8 | `test-dma` |
-| `make ci` from a clean clone, pinned to four cores (`taskset -c 0-3`) | at most 90 CPU-minutes (user plus system), within 120 minutes of wall time | 101 CPU-minutes (5,832 s user, 227 s system) and 37 minutes of wall time (2,241 s), empty HOME, with three placement runs on the other four cores throughout; 3,619 verdicts passed, 20 failed (the 20 listed known failures). The budget is not met in this run | `.ci/run` |
+| `make ci` from a clean clone, pinned to four cores (`taskset -c 0-3`) | at most 90 CPU-minutes (user plus system), within 120 minutes of wall time | 65 CPU-minutes (3,706 s user, 207 s system) and 27 minutes of wall time (1,623 s), empty HOME, with placement and routing runs on all eight cores throughout; 3,655 verdicts passed, 16 failed (the 16 listed known failures) | `.ci/run` |
 
 The P-256 sign program is padded to a fixed 50,000 cycles, so the count
 cannot depend on when the work ends. The blinded scalar is split into three
@@ -773,17 +773,17 @@ Each line is a failing test, a missed target or a feature not built yet.
   Each harness elaborates the unit on a copy of `msl_pkg` with the sizes
   given in `formal/units.mk`. The register block, the reset bus, the memory
   and the neighbouring units are free inputs under the protocol assumptions
-  written in the harness. The whole target took 155 CPU-seconds on a loaded
-  machine (`make formal`).
+  written in the harness. The whole target took 170 CPU-seconds in the CI
+  run of this tree (`make formal`).
 
   | target | sizes | result | CPU |
   |---|---|---|---|
-  | `formal-qm` | 2 queues and functions, rings of 4, 4 job-table entries | no counterexample within 18 cycles | 19 s |
-  | `formal-dma`, reads | 2 functions, 4 AXI IDs, requests of 1 to 64 bytes, writes idle | no counterexample within 11 cycles | 6 s |
+  | `formal-qm` | 2 queues and functions, rings of 4, 4 job-table entries | no counterexample within 18 cycles | 14 s |
+  | `formal-dma`, reads | 2 functions, 4 AXI IDs, requests of 1 to 64 bytes, writes idle | no counterexample within 11 cycles | 5 s |
   | `formal-dma`, writes | the same with reads idle | no counterexample within 16 cycles | 7 s |
-  | `formal-keystore` | 2 slots and 2 functions, full slot size, RAM words cut to 2 bits | no counterexample within 32 cycles | 5 s, cover 3 s |
-  | `formal-keystore`, FLR run | the same, copies and tamper idle | no counterexample within 60 cycles | 25 s, cover 5 s |
-  | `formal-dispatch` | one engine, 2 functions, 4 job tags, 2 slots | no counterexample within 15 cycles (bitwuzla) | 54 s, cover 16 s |
+  | `formal-keystore` | 2 slots and 2 functions, full slot size, RAM words cut to 2 bits | no counterexample within 32 cycles | 4 s, cover 3 s |
+  | `formal-keystore`, FLR run | the same, copies and tamper idle | no counterexample within 60 cycles | 42 s, cover 10 s |
+  | `formal-dispatch` | one engine, 2 functions, 4 job tags, 2 slots | no counterexample within 15 cycles (bitwuzla) | 61 s, cover 18 s |
 
   Outside CI:
 
@@ -802,9 +802,10 @@ Each line is a failing test, a missed target or a feature not built yet.
     the queue is idle. The last two are checked only while the queue has had
     no completion-write error and no job dropped by a function reset since
     its ring restarted. The CI bound of 18 cycles reaches no completion
-    write (the first comes at cycle 23), so in CI the proof covers the fetch
-    side only. `formal-qm-deep` (outside CI) runs the harness to 28 cycles
-    and has not finished.
+    write, so in CI the proof covers the fetch side only. `formal-qm-deep`
+    (outside CI) runs the harness to 28 cycles and has not finished (stopped
+    in step 27 after 85 minutes on this tree, with no counterexample through
+    step 26).
   - DMA. At most 16 reads and 8 writes are outstanding on AXI, an accepted
     request gets at most one last word or response, no word of a voided ID
     or of a reset function reaches its client, and an ID shown idle has no
@@ -875,6 +876,12 @@ Each line is a failing test, a missed target or a feature not built yet.
   `qm_cpl_kept_then_flr`). Before the register block told the queue manager
   which FLRs wait, such a completion went out, and the queue-manager checker
   allowed it. The case has no top-level test.
+- The status of a completion under tamper relies on the memory master
+  raising `data_ready` of the completion write only once its AW request is
+  valid at the port, which `msl_dma_wr_align` does. The queue manager holds
+  the status word from the cycle after it sees `data_ready`. No assertion
+  checks that order, and the top-level `tamper_sweep` test covers it only
+  through its outcome.
 - Random initial state in Verilator 5.052 gives every entry of an unpacked
   array the same value (seen on a 256-entry array at two seeds), so a read
   of the wrong unwritten entry of such an array returns the same value as
@@ -940,21 +947,15 @@ Each line is a failing test, a missed target or a feature not built yet.
   sequencer's ports, so the proof fails there, and no proof at a level
   where the tags are internal has been run. Row 33 does not build. Row 7's
   proof takes about 110 CPU-seconds, more than its bench would.
-- `make ci` took 101 CPU-minutes and 37 minutes of wall time pinned to four
-  cores on this tree (table above), over the 90 CPU-minute budget, while
-  three placement runs held the other four cores. The tree before the last
-  queue-manager change took 59 CPU-minutes and 22 minutes pinned the same
-  way with one detailed route beside it for 7 minutes. Which part of the
-  difference comes from the shared machine and which from the tree was not
-  measured. No 8-core or 2-core run was made on this tree. The
-  last tree's 8-core run took 77 CPU-minutes against 71 for its pinned
-  2-core run, so an 8-core run of this tree may come closer to the budget.
-  This tree adds the coverage instrumentation, the key store FLR and
-  dispatcher proof runs and the reset meet tests. By part in the
-  four-core run, in CPU-seconds: `test-top` 720, the four-engine build 275,
-  the one-engine build 168, `test-top-one-engine` 160, `test-engine-ec`
-  154, `test-rot` 149, `formal` 113, `test-top-scaling` 109,
-  `engine-bench` 103, `formal-ct` 83 and the elaboration of the engine 72.
+- `make ci` took 65 CPU-minutes and 27 minutes of wall time pinned to four
+  cores on this tree (table above), while placement and routing runs used
+  all eight cores. Earlier trees took 59 to 101 CPU-minutes pinned the same
+  way under other loads, so the figure moves by a third with the load of
+  the machine and the margin to the 90 CPU-minute budget is not firm. No
+  8-core or 2-core run was made on this tree. By part, in CPU-seconds:
+  `test-top` 776, the four-engine build 245, `test-top-one-engine` 196, the
+  one-engine build 175, `test-rot` 170, `formal` 170, `test-engine-ec`
+  157, `test-top-scaling` 110, `engine-bench` 103 and `test-seq` 102.
 - `test-top-long` has not been run as a whole on this tree. Its scaling
   part and the constant-time sweeps listed under Long runs ran on an earlier
   tree of this landing, one test at a time. P-384 sign and ECDH ran with 8
