@@ -17,7 +17,7 @@ module tb_dispatch #(
   always #1 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Cycle watchdog: a whole run takes about 680,000 cycles with four engines and 640,000 with one
+  // Cycle watchdog: a whole run takes about 720,000 cycles with four engines and 670,000 with one
   localparam longint WATCHDOG_CYCLES = 1_000_000;
   always @(posedge clk) begin
     if (cycle == WATCHDOG_CYCLES) begin
@@ -576,6 +576,7 @@ module tb_dispatch #(
   logic [NUM_FUNCS-1:0] set_funcs;
   logic [NUM_FUNCS-1:0] set_flr;
   logic set_all;
+  logic set_now = 1'b0;
   int set_cycles;
   int sets_asked = 0;
   int sets_done = 0;
@@ -587,7 +588,7 @@ module tb_dispatch #(
       logic   key_done;
       wait (sets_asked != sets_done);
       check_set_acks();
-      @(negedge clk);
+      if (!set_now) @(negedge clk);
       start = cycle;
       dispatch_done = 1'b0;
       key_done = 1'b0;
@@ -643,6 +644,13 @@ module tb_dispatch #(
     logic [NUM_FUNCS-1:0] one;
     one = NUM_FUNCS'(1) << func;
     function_reset_set(one, flr ? one : '0, all, cycles);
+  endtask
+
+  // The same from a falling edge already reached, so the set starts in the next cycle
+  task automatic function_reset_now(input func_t func, input logic flr, output int cycles);
+    set_now = 1'b1;
+    function_reset(func, 1'b0, flr, cycles);
+    set_now = 1'b0;
   endtask
 
   task automatic key_command(input logic all, input slot_t slot);
@@ -856,5 +864,6 @@ module tb_dispatch #(
   `include "tb_dispatch_sets.svh"
   `include "tb_dispatch_errors.svh"
   `include "tb_keystore_cases.svh"
+  `include "tb_dispatch_meets.svh"
 
 endmodule

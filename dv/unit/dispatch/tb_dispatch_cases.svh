@@ -1482,8 +1482,8 @@
   // Every case runs in its own process, started by its index. Verilator
   // inlines a task into its caller, so one process calling every case would
   // compile as one very large function.
-  localparam int unsigned DISPATCH_CASES = 22;
-  localparam string CASE_NAMES[31] = '{
+  localparam int unsigned DISPATCH_CASES = 23;
+  localparam string CASE_NAMES[32] = '{
       "decode_order",
       "key_load",
       "early_end",
@@ -1506,6 +1506,7 @@
       "rsa_load_sets",
       "write_error_early",
       "public_modulus",
+      "reset_meets_decode",
       "key_load_races",
       "zeroize_copy",
       "zeroize_time",
@@ -1676,37 +1677,49 @@
   end
 
   initial begin
-    wait (case_turn == 22);
+    int turn;
+    turn = case_index("key_load_races");
+    wait (case_turn == turn);
     case_key_load_races();
     case_turn = -1;
   end
 
   initial begin
-    wait (case_turn == 23);
+    int turn;
+    turn = case_index("zeroize_copy");
+    wait (case_turn == turn);
     case_zeroize_copy();
     case_turn = -1;
   end
 
   initial begin
-    wait (case_turn == 24);
+    int turn;
+    turn = case_index("zeroize_time");
+    wait (case_turn == turn);
     case_zeroize_time();
     case_turn = -1;
   end
 
   initial begin
-    wait (case_turn == 25);
+    int turn;
+    turn = case_index("copy_back_to_back");
+    wait (case_turn == turn);
     case_copy_back_to_back();
     case_turn = -1;
   end
 
   initial begin
-    wait (case_turn == 26);
+    int turn;
+    turn = case_index("key_sets");
+    wait (case_turn == turn);
     case_key_sets();
     case_turn = -1;
   end
 
   initial begin
-    wait (case_turn == 27);
+    int turn;
+    turn = case_index("key_set_commands");
+    wait (case_turn == turn);
     case_key_set_commands();
     case_turn = -1;
   end
