@@ -68,6 +68,7 @@ class msl_tb_tests extends msl_tb_env;
       "meet_enable_rise": t_meet_enable_rise();
       "meet_disable_cpl": t_meet_disable_cpl();
       "meet_disable_tamper": t_meet_disable_tamper();
+      "meet_cpl_kept_flr": t_meet_cpl_kept_flr();
       "meet_key_load": t_meet_key_load();
       "longest_set": t_longest_set();
       "cfg_ignored_idle": t_cfg_ignored_idle();

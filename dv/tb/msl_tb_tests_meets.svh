@@ -304,6 +304,235 @@ task t_meet_disable_cpl();
   drain();
 endtask
 
+// A COMPLETION KEPT OVER A DISABLE, THEN AN FLR
+// The AW channel is held with the completion write of MEET_G on it, and the
+// memory master takes the completion of a control job of PF queue 8 behind
+// it. A control job of MEET_F then ends, and its completion waits at the
+// queue manager. The AW channel is released, and func_enable of MEET_F falls
+// 0 to KEPT_OFFSETS - 1 cycles later in the cycle of the FLR of MEET_G, so
+// the set of both starts at each point of the queue manager's hand-over of
+// that completion. The slow write response of MEET_G keeps the set long.
+// Each offset runs twice. The first run lets the set end, which shows
+// whether the completion was begun before the fall (written during the
+// set), kept (written after it) or dropped. The second requests the FLR of
+// MEET_F while the set is in service, so the FLR waits behind it and a kept
+// completion is never written. The queue is then accessed in the first
+// cycle after flr_done, with the STATUS read or the doorbell first by turns.
+// At least one offset must keep the completion.
+localparam int KEPT_SETTLE = 40;  // cycles for a job to end after its fetch
+localparam int KEPT_FLR_AFTER = 20;  // cycles into the set
+localparam int KEPT_OFFSETS = 16;
+
+// No request of a function after its flr_done, and no write beat of it that
+// is first valid after the first cycle of its set enables a byte.
+function void check_quiet_behind(int f, longint set_start, string what);
+  if (requests_after(f, ep.flr_done_cycle[f]) != 0)
+    msl_tb_report::error($sformatf("%s: AXI request of function %0d after flr_done", what, f));
+  foreach (mem.log[i]) begin
+    msl_tb_burst b = mem.log[i];
+    if (!b.is_write || b.user != f) continue;
+    foreach (b.strb[k])
+    if (b.shown[k] > set_start && b.strb[k] != 0)
+      msl_tb_report::error($sformatf(
+                           "%s: write beat %0d of %s went valid in cycle %0d, after its set began in cycle %0d, with WSTRB %h",
+                           what,
+                           k,
+                           b.describe(),
+                           b.shown[k],
+                           set_start,
+                           b.strb[k]
+                           ));
+  end
+endfunction
+
+task t_meet_cpl_kept_flr();
+  int outcomes[3];  // begun, kept, dropped, over the runs without an FLR
+  max_cycles = 400_000;
+  set_memory_latency();
+  start();
+  meets_setup();
+
+  for (int run = 0; run < 2 * KEPT_OFFSETS; run++) begin
+    int offset = run / 2;
+    bit with_flr = (run % 2) == 1;
+    string what = $sformatf("fall %0d cycles after the AW release, no FLR", offset);
+    msl_tb_job kept, ahead, marker[$], others[$], dropped[$], after[$];
+    msl_tb_burst kept_write;
+    msl_tb_axil_req reqs[$];
+    msl_tb_axil_req access, doorbell;
+    bit [15:0] generation[32];
+    bit [63:0] reset_mask = one(MEET_G) | (with_flr ? one(MEET_F) : 64'h0);
+    longint start_cycle, fall, set_end, quiet_end, wait_start;
+    int outcome, stray;
+
+    if (with_flr && offset % 2 == 0)
+      what = $sformatf(
+          "fall %0d cycles after the AW release, FLR behind the set, STATUS read first", offset
+      );
+    else if (with_flr)
+      what = $sformatf(
+          "fall %0d cycles after the AW release, FLR behind the set, doorbell first", offset
+      );
+    slot_generations(reset_mask, generation);
+    start_cycle = cycle;
+
+    // completions of MEET_G and queue 8 held at the memory master
+    mem.aw_ready_pct = 0;
+    mem.add_slow_write(cq_base_of(MEET_G, MEET_G), cq_base_of(MEET_G, MEET_G) + 64'h1000,
+                       MEET_HOLD);
+    marker.push_back(control_job(MEET_G, MEET_G));
+    marker[0].cpl_rule = msl_tb_job::CPL_OPTIONAL;
+    host.submit(MEET_G, marker[0]);
+    wait_start = cycle;
+    while (!aw_of_ring_valid(MEET_G, MEET_G) && cycle - wait_start < 2000) cycles(1);
+    if (!aw_of_ring_valid(MEET_G, MEET_G))
+      msl_tb_report::error($sformatf(
+                           "%s: no completion write of VF %0d on the AW channel", what, MEET_G));
+    ahead = control_job(8, 0);
+    others.push_back(ahead);
+    host.submit(8, ahead);
+    wait_until_fetched(ahead, what);
+    cycles(KEPT_SETTLE);
+
+    // a job of MEET_F ends behind them
+    kept = control_job(MEET_F, MEET_F);
+    kept.cpl_rule = msl_tb_job::CPL_OPTIONAL;
+    host.submit(MEET_F, kept);
+    wait_until_fetched(kept, what);
+    cycles(KEPT_SETTLE);
+    if (completion_after(MEET_F, MEET_F, start_cycle) != null)
+      msl_tb_report::error(
+          $sformatf("%s: the completion of VF %0d passed the held AW channel", what, MEET_F));
+
+    // the disable and the FLR of MEET_G in one set
+    add_control(others, 0, 2);
+    add_control(others, MEET_H, 2);
+    mem.aw_ready_pct = 100;
+    cycles(offset);
+    fall = disable_function(MEET_F);
+    request_set(one(MEET_G));
+    cycles(KEPT_FLR_AFTER);
+    if (!ep.sets.in_service(MEET_F) || !ep.sets.in_service(MEET_G))
+      msl_tb_report::error(
+          $sformatf("%s: the disable and the FLR of VF %0d are not in service", what, MEET_G));
+
+    // FLR of MEET_F behind the set
+    if (with_flr) begin
+      ep.request_flr(MEET_F);
+      cycles(1);
+      expect_waiting(MEET_F, what);
+    end
+    host.ring(0);
+    host.ring(MEET_H);
+    if (with_flr) hold_register_port();
+    wait_flr_done(one(MEET_G), what);
+    set_end   = ep.flr_done_cycle[MEET_G];
+    quiet_end = set_end;
+
+    if (with_flr) begin
+      wait_flr_done(one(MEET_F), what);
+      quiet_end = ep.flr_done_cycle[MEET_F];
+      access = read_req(qreg_addr(MEET_F, MEET_F, REG_STATUS));
+      doorbell = write_req(qreg_addr(MEET_F, MEET_F, REG_SQ_TAIL), 32'(BAD_TAIL));
+      in_order(reqs, access, doorbell, offset % 2);
+      send_from(reqs, ep.flr_done_cycle[MEET_F] + 1, what);
+      check_read(access, (offset % 2 == 0) ? 32'h0001_0000 : STATUS_BAD_DOORBELL, '1, $sformatf(
+                 "%s: STATUS in the first cycle after flr_done", what));
+      release_register_port();
+      if (ep.flr_done_cycle[MEET_F] >= 0 && ep.flr_done_cycle[MEET_F] <= set_end)
+        msl_tb_report::error($sformatf(
+                             "%s: flr_done[%0d] in cycle %0d, not after the set that ended in cycle %0d",
+                             what,
+                             MEET_F,
+                             ep.flr_done_cycle[MEET_F],
+                             set_end
+                             ));
+      note_latency(MEET_F, what);
+    end
+
+    // the completion write of MEET_F
+    wait_start = cycle;
+    do begin
+      cycles(1);
+      kept_write = completion_after(MEET_F, MEET_F, start_cycle);
+    end while ((with_flr || kept_write == null || kept_write.done_cycle == 0) &&
+               cycle - wait_start < 400);
+    outcome = (kept_write == null) ? 2 : (kept_write.shown_cycle <= set_end) ? 0 : 1;
+    if (outcome != 2 && (kept_write.strb.size() != 1 || kept_write.strb[0] != 16'hFFFF || !kept.done))
+      msl_tb_report::error($sformatf(
+                           "%s: the completion of VF %0d did not carry its data", what, MEET_F));
+    if (outcome == 0 && with_flr && ep.flr_done_cycle[MEET_F] >= 0 &&
+        (kept_write.done_cycle == 0 || kept_write.done_cycle > ep.flr_done_cycle[MEET_F]))
+      msl_tb_report::error(
+          $sformatf("%s: flr_done[%0d] before the response of its begun completion", what, MEET_F));
+    if (outcome == 1 && with_flr)
+      msl_tb_report::error($sformatf(
+                           "%s: the kept completion was written, AW valid in cycle %0d, FLR sampled in cycle %0d, set end %0d",
+                           what,
+                           kept_write.shown_cycle,
+                           ep.flr_req_cycle[MEET_F],
+                           set_end
+                           ));
+    if (!with_flr) outcomes[outcome]++;
+    msl_tb_report::info($sformatf(
+                        "%s: fall %0d, set end %0d, completion of VF %0d %s",
+                        what,
+                        fall,
+                        set_end,
+                        MEET_F,
+                        (outcome == 2) ? "not written" : $sformatf(
+                            "AW valid %0d", kept_write.shown_cycle
+                        )
+                        ));
+
+    // nothing else of MEET_F on the memory port
+    cycles(300);
+    stray = requests_between(MEET_F, fall + msl_tb_scoreboard::FETCH_SLACK, quiet_end);
+    if (outcome == 0 && kept_write.shown_cycle > fall + msl_tb_scoreboard::FETCH_SLACK) stray--;
+    if (stray != 0)
+      msl_tb_report::error($sformatf(
+                           "%s: %0d requests of VF %0d between its fall and cycle %0d",
+                           what,
+                           stray,
+                           MEET_F,
+                           quiet_end
+                           ));
+    if (!ep.flr_pending[MEET_G]) begin
+      note_latency(MEET_G, what);
+      check_quiet_after(MEET_G, ep.flr_req_cycle[MEET_G], what);
+    end
+    if (with_flr && !ep.flr_pending[MEET_F]) check_quiet_behind(MEET_F, set_end + 1, what);
+    clear_slow_memory();
+
+    // ring state after the sets
+    if (with_flr) begin
+      expect_doorbell_taken(MEET_F, MEET_F, what);
+      ep.func_enable[MEET_F] = 1;
+    end else begin
+      if (!kept.done) dropped.push_back(kept);
+      thaw_function(MEET_F, dropped);
+      ep.func_enable[MEET_F] = 1;
+      expect_kept(MEET_F, MEET_F, what);
+    end
+    check_after_reset(reset_mask, generation, what);
+
+    // every other function completes, and MEET_F runs again
+    host.wait_jobs(others, 20_000, $sformatf("%s: jobs of other functions", what));
+    meets_setup();
+    submit_control(after, MEET_F, 1);
+    host.wait_jobs(after, 20_000, $sformatf("%s: job of VF %0d after the sets", what, MEET_F));
+  end
+  $display(
+      "MEASURE completion of VF %0d over %0d offsets of its fall: %0d begun, %0d kept, %0d dropped",
+      MEET_F, KEPT_OFFSETS, outcomes[0], outcomes[1], outcomes[2]);
+  if (outcomes[1] == 0)
+    msl_tb_report::error(
+        $sformatf("no offset of the fall kept the completion of VF %0d over the disable", MEET_F));
+  $display("MEASURE flr_done worst case behind a set with a kept completion: %0d cycles (%s)",
+           set_worst_done, set_worst_case);
+  drain();
+endtask
+
 // TAMPER DURING A DISABLE
 // Round 0 raises tamper while the disable of MEET_F waits behind the set of
 // MEET_G, round 1 while it is in service with the FLR of MEET_H. The running
