@@ -280,7 +280,7 @@ pass.
 | target | what it runs |
 |---|---|
 | `test-top` | class-based testbench of `msl_pke` with the reference model and scoreboard: registers, decode statuses, rings and phase, DESC_ERROR, completion-write errors, disable and rebind, FLR, reset in mid-traffic, backpressure, key slots, P-256 sign, random traffic, and one test per feature of the other opcodes (RSA public and CRT sign through KEY_LOAD, ECDSA verify with its corner cases, ECDH, key generation, X25519, range-check refusals at every curve). Reset sets: all 63 VFs reset in one cycle with jobs in every stage, staggered and repeated FLRs, an FLR beside a falling enable, a PF FLR behind a VF set, FLR and tamper in one cycle, each kind of reset alone followed by an access in its first cycle. The meets of a disable with a rising enable, with a completion already begun, with tamper, and of KEY_LOADs with FLRs and disables (`meet_*`). Fault checks: a bit flipped in the operand RAM before the on-curve check ends FAULT with no result bytes (`fault_ec` in `test-top-one-engine`; `fault_x25519` and `fault_rsa` in `test-top-long`). Every W beat is searched for 8 bytes of any secret the testbench has seen, and undefined opcodes and sizes end INVALID_OPCODE or INVALID_SIZE. In every cycle of `rst_n` low of every test a monitor checks that no ready or valid output is high and no handshake is made. `result_error` answers result write bursts with SLVERR while a later field is still being sent, and a field split at 4 KiB, on four engines as well |
-| `test-top-one-engine` | the same testbench on the one-engine build: constant time of P-256 sign and RSA-2048 CRT sign (`ctime`, `ct_rsa_sign`), `fault_ec` and `key_access`, and the rules at the ports: result-write errors (`result_error`), RSA_PUBLIC refusals of even and short moduli with their cycles and AXI sequence (`rsa_public_modulus`), a tamper rise swept one cycle at a time over a decode-ended job and over the start of a P-256 sign (`tamper_sweep`), each valid or ready output left waiting as `rst_n` falls (`reset_valid_held`), CONFIG refusals on a disabled IDLE queue (`cfg_ignored_idle`), and reset sets of four VFs beside another VF's RSA_PUBLIC (`flr_sets_behind`) |
+| `test-top-one-engine` | the same testbench on the one-engine build: constant time of P-256 sign and RSA-2048 CRT sign (`ctime`, `ct_rsa_sign`), `fault_ec` and `key_access`, and the rules at the ports: result-write errors (`result_error`), RSA_PUBLIC refusals of even and short moduli with their cycles and AXI sequence (`rsa_public_modulus`), a tamper rise swept one cycle at a time over a decode-ended job and over the start of a P-256 sign (`tamper_sweep`), each valid or ready output left waiting as `rst_n` falls (`reset_valid_held`), CONFIG refusals on a disabled IDLE queue (`cfg_ignored_idle`), reset sets of four VFs beside another VF's RSA_PUBLIC (`flr_sets_behind`), and a completion kept over a disable and then met by an FLR that waits behind another set (`meet_cpl_kept_flr`) |
 | `test-top-scaling` | the testbench's scaling test on the `test-top` build and on a one-engine build: 16 P-256 signs from 16 queues on 4 functions, every signature checked, and the ratio of the two sign rates against 3.6 |
 | `test-top-long` (`make regress`) | the same testbench: four-engine scaling against a one-engine build, mixed traffic with RSA_PUBLIC jobs and with RSA-2048 and RSA-4096 CRT signs, the longest reset set with every burst at the memory bound, FLR and tamper at every stage of a job, sign, verify, ECDH and key generation at P-384 and P-521, RSA-3072 and RSA-4096, and the constant-time sweeps over 64 random keys and every edge value |
 | `test-pke-smoke` | the testbench's smoke test (one job of each kind, READY after reset) on the `test-top` build |
@@ -873,9 +873,9 @@ Each line is a failing test, a missed target or a feature not built yet.
   kept at the queue manager over a disable and then met by an FLR of the
   same function is held at its request while that FLR waits behind another
   set and withdrawn when the FLR is served (`test-qm`, case
-  `qm_cpl_kept_then_flr`). Before the register block told the queue manager
-  which FLRs wait, such a completion went out, and the queue-manager checker
-  allowed it. The case has no top-level test.
+  `qm_cpl_kept_then_flr`), and at the ports by `meet_cpl_kept_flr` in
+  `test-top-one-engine`, which sweeps the falling enable over 16 cycles
+  around the completion's hand-over so that one run in three keeps it.
 - The status of a completion under tamper relies on the memory master
   raising `data_ready` of the completion write only once its AW request is
   valid at the port, which `msl_dma_wr_align` does. The queue manager holds
