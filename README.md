@@ -559,44 +559,52 @@ either corner.
 
 | unit | cells (synthesis) | flops | macros | stage of the figure | worst setup, WC, ps | worst hold, BC, ps | peak memory | make target |
 |---|---|---|---|---|---|---|---|---|
-| `msl_entropy` | 13,708 | 2,072 | none | global route | +270.8 | +58.6 | 0.7 GB | `pnr-grt-msl_entropy` |
-| `msl_dma` | 55,634 | 7,084 | none | global route | +76.8 | +44.3 | 1.7 GB | `pnr-unit-msl_dma`, timed after global routing by hand (see below) |
-| `msl_regs` | 102,359 | 12,026 | none | global route | -273.6 (11,721 endpoints, all flop to `qcfg` output port) | +49.9 | 3.7 GB | `pnr-grt-msl_regs` |
-| `msl_dispatch` | 79,881 | 10,999 | none | global route | -485.3 (156 endpoints, all port to port) | +48.6 | 2.3 GB | `pnr-grt-msl_dispatch` |
-| `msl_scalar` (in `msl_scalar_syn`) | 61,278 | 7,191 | none | global route | +188.4 | +28.4 | 1.8 GB | `pnr-grt-msl_scalar_syn` |
-| `msl_mmul_lane` (in `msl_mmul_lane_syn`) | 25,929 | 1,180 | none | global route | +689.8 | +28.6 | 0.8 GB | `pnr-grt-msl_mmul_lane_syn` |
-| `msl_keystore` | 38,745 | 4,048 | 16 `fakeram7_256x256` | clock tree, global route stopped unfinished | -856.8 (20 endpoints, all port to port) | +0.0 (after 7,065 hold buffers) | 2.6 GB | `pnr-grt-msl_keystore` |
+| `msl_entropy` | 12,711 | 2,072 | none | detailed route, every net routed, no DRC violation | +250.4 | +53.9 | 5.0 GB | `pnr-unit-msl_entropy` |
+| `msl_mmul_lane` (in `msl_mmul_lane_syn`) | 25,929 | 1,180 | none | detailed route, every net routed, no DRC violation | +755.5 | +35.7 | 8.0 GB | `pnr-unit-msl_mmul_lane_syn` |
+| `msl_rot_stage_rd` | 2,878 | 340 | none | detailed route, every net routed, no DRC violation | +611.9 | +49.4 | 2.1 GB | `pnr-unit-msl_rot_stage_rd` |
+| `msl_dma` | 55,706 | 7,085 | none | global route | +68.9 | +36.2 | 1.5 GB | `pnr-grt-msl_dma` |
+| `msl_seq` (in `msl_seq_syn`) | 58,774 | 7,375 | none | global route | +1.9 | +31.2 | 2.6 GB | `pnr-grt-msl_seq_syn` |
+| `msl_scalar` (in `msl_scalar_syn`) | 61,278 | 7,191 | none | global route, on the tree before this landing (the unit is unchanged) | +188.4 | +28.4 | 1.8 GB | `pnr-grt-msl_scalar_syn` |
+| `msl_regs` | 103,055 | 12,026 | none | global route | -253.1 (11,720 endpoints, all flop to `qcfg` output port) | +49.5 | 3.6 GB | `pnr-grt-msl_regs` |
+| `msl_dispatch` | 79,904 | 11,144 | none | global route | -442.9 (78 endpoints: 77 port to port, and `fnrst.ack` at -29.4 from a flop) | +41.2 | 2.2 GB | `pnr-grt-msl_dispatch` |
+| `msl_rot_fuse` | 2,383 | 377 | none | global route | -108.8 (77 endpoints, all port to port) | +52.8 | 0.4 GB | `pnr-grt-msl_rot_fuse` |
+| `msl_rot_regs` | 4,810 | 724 | none | global route | -82.1 (1 endpoint, port to port) | +49.4 | 0.5 GB | `pnr-grt-msl_rot_regs` |
+| `msl_qm` | 113,872 | 8,520 | none | clock tree, not finished at hand-in | none yet (the post-clock-tree repair stood at -185.3 ps on `u_arb.func_ok`, flop to flop) | none yet | 2.0 GB so far | `pnr-grt-msl_qm` |
+| `msl_keystore` | 40,608 | 4,048 | 16 `fakeram7_256x256` | global route, not finished at hand-in (in the router's 14th extra iteration of 30) | none yet (the repair after placement stood at -1,146.1 ps on `key.cp_revoked`, port to port) | none yet | 1.6 GB so far | `pnr-grt-msl_keystore` |
 
-- `msl_dma` ran through `make pnr-unit-msl_dma` with the SDC before the
-  reset input joined the registered interfaces. Its global route was then
-  timed by hand at both corners with the present SDC and propagated clocks,
-  with `estimate_parasitics -global_routing` on the flow's global route
-  database. Its detailed route did not finish. A first run was killed at
-  90 % of the first pass of the detailed router (16.7 GB, 10,021 violations
-  open), and a run resumed from the global route was killed in the fourth
-  pass (19.0 GB peak, 1,381 violations open, falling from pass to pass),
-  each time while other builds shared the machine. The detailed router on
-  this unit needs the machine to itself.
-- `msl_entropy` passes after its tamper input was registered ahead of the
-  flush, which had run from an input port to an output port.
+Every unit above was run on its RTL as it is on this tree. No ECO or metal
+patch was used, and the tree holds no such script.
+
+- `msl_dma` passes at global route. Its detailed route was not run on this
+  tree. On earlier trees two attempts were stopped at 16.7 and 19.0 GB with
+  router violations open, while other builds shared the machine, so the
+  detailed router on this unit needs the machine to itself.
 - `msl_regs` misses at its `qcfg` outputs, which drive the queue manager
   from flops under a 20/80 split (500 ps from the clock edge). The clock
-  tree of the larger die has 502 ps of insertion delay at the launching
-  flops, and the output delay is counted from the ideal clock, so a flop
-  with two buffers behind it arrives at 774 ps. The receiving side's
-  insertion delay is not credited. The path holds no logic to cut, so the
-  fix is in the budget's clock reference or in a smaller clock tree. Nothing
-  was changed.
-- `msl_dispatch` misses only on paths from input ports to output ports,
-  which the composed budgets do not allow: `tamper` to `eng[*].abort`,
+  tree of the larger die puts about 500 ps of insertion delay at the
+  launching flops, and the output delay is counted from the ideal clock.
+  The receiving side's insertion delay is not credited. The path holds no
+  logic to cut, so the fix is in the budget's clock reference or in a
+  smaller clock tree.
+- `msl_dispatch` misses on paths from input ports to output ports, which the
+  composed budgets do not allow: `tamper` to `eng[*].abort`,
   `eng[*].st_rd_valid`, `unload_wr.req_valid` and `entropy.ready`, the stage
   read handshake (`stage_rd.data_ready`, `job.job_ready`) and the key load
   data (`key.ld_valid`, `key.ld_data`). Each needs a register on one side
-  of the unit and the cycle figures that follow from it. Not yet done.
-- `msl_qm` (larger die), `msl_opram` and the multiplier modules after the
-  lane were still running when this table was written, and the root-of-trust
-  front end, `msl_seq` and the add/subtract modules have not been taken
-  through this flow on this tree. Their lists are in `syn/pnr.mk`.
+  of the unit and the cycle figures that follow from it. `fnrst.ack` leaves
+  a flop and misses its 500 ps budget by the clock tree's insertion delay,
+  as the register block's outputs do.
+- `msl_rot_fuse` passes the fuse port through to the stager (`fuse_req_*`
+  from `stage_fuse.req_*` and `stage_fuse.rsp_*` from `fuse_rsp_*`), and
+  `msl_rot_regs` drives `job.job_valid` from its `ready` input. Both are
+  paths from input ports to output ports. Timing the fuse loader and the
+  stager as one unit, or a register on one side, would remove them.
+- `msl_keystore` answers its key port (`rsv_*`, `cp_*`) in the cycle of the
+  request, paths from input ports to output ports that the placement repair
+  cannot close.
+- `msl_opram`, the add/subtract modules and the multiplier modules after
+  the lane have not been taken through this flow on this tree. Their lists
+  are in `syn/pnr.mk`.
 
 The engine modules beside the multiplier are timed by `make time-engine`
 (Yosys and ABC, a coarse placement, `repair_design`, and the unit SDC), with
@@ -733,9 +741,11 @@ Each line is a failing test, a missed target or a feature not built yet.
   64-key sweeps of the engine benches and the P-521 edge set were not run
   after it.
 - Timing at 2.5 ns is not met in the unplaced netlists (table above).
-  Placed and globally routed, `msl_dma`, `msl_entropy`, `msl_scalar` and
-  `msl_mmul_lane` meet it, and `msl_regs`, `msl_dispatch` and
-  `msl_keystore` miss it (the placed table and its notes). `make
+  Routed in detail, `msl_entropy`, `msl_mmul_lane` and `msl_rot_stage_rd`
+  meet it, and globally routed, `msl_dma`, `msl_seq` and `msl_scalar` do.
+  `msl_regs`, `msl_dispatch`, `msl_rot_fuse` and `msl_rot_regs` miss it,
+  and the runs of `msl_qm` and `msl_keystore` had not finished (the placed
+  table and its notes). `make
   synth-pke` finished once, on a copy of the tree from before this tree's
   multiplier split and new programs (4.9 million cells, 434,904 flops, 2.3 hours and 6.7 GB; a first run was
   stopped by the out-of-memory killer on the shared machine), but its static
@@ -893,17 +903,16 @@ Each line is a failing test, a missed target or a feature not built yet.
   B response every other cycle at most.
 - The queue manager's completion request (`cpl_wr.req_valid`) depends
   combinationally on `func_enable` and the reset set through a 64-to-1
-  select, a path from input ports to an output port. In the flow's unplaced
-  netlist of `msl_qm`, timed with the half-and-half split before the queue
-  configuration and the reset bus became registered interfaces, it missed
-  by 341 ps from `qcfg.func_enable` and by 596 ps from `fnrst.valid`. With
-  those inputs at 20 % of the period the same paths gain 750 ps, but the
-  unit has not been timed again or placed.
+  select, a path from input ports to an output port. With those inputs at
+  20 % of the period and the output at half, 750 ps are left for the
+  select. The placement of `msl_qm` on
+  this tree had not reached global routing at hand-in, and its repair
+  after the clock tree stood at -185.3 ps on `u_arb.func_ok`, a path from
+  flop to flop, so the unit has no timing figure yet.
 - `msl_keystore` answers its key port (`rsv_*`, `cp_*`) in the cycle of the
-  request, so after clock-tree synthesis it misses by 856.8 ps on 20 paths
-  from input ports to output ports (`pnr-grt-msl_keystore`, global route
-  stopped unfinished). Its floorplan is 6 % utilized around its 16 macros,
-  so its clock tree reaches 571 ps at BC and 7,065 hold buffers were added.
+  request, so its repair after placement on this tree stood at -1,146.1 ps
+  on `key.cp_revoked`, a path from input ports to an output port. Its
+  global route had not finished at hand-in.
 - The dispatcher acks a reset set 138 to 142 cycles after the memory
   releases the last voided read beat or takes the held write data of a
   stopped unload, because the DMA sends the rest of an accepted write as
