@@ -569,8 +569,8 @@ either corner.
 | `msl_dispatch` | 79,904 | 11,144 | none | global route | -442.9 (78 endpoints: 77 port to port, and `fnrst.ack` at -29.4 from a flop) | +41.2 | 2.2 GB | `pnr-grt-msl_dispatch` |
 | `msl_rot_fuse` | 2,383 | 377 | none | global route | -108.8 (77 endpoints, all port to port) | +52.8 | 0.4 GB | `pnr-grt-msl_rot_fuse` |
 | `msl_rot_regs` | 4,810 | 724 | none | global route | -82.1 (1 endpoint, port to port) | +49.4 | 0.5 GB | `pnr-grt-msl_rot_regs` |
-| `msl_qm` | 113,872 | 8,520 | none | clock tree, not finished at hand-in | none yet (the post-clock-tree repair stood at -185.3 ps on `u_arb.func_ok`, flop to flop) | none yet | 2.0 GB so far | `pnr-grt-msl_qm` |
-| `msl_keystore` | 40,608 | 4,048 | 16 `fakeram7_256x256` | global route, not finished at hand-in (in the router's 14th extra iteration of 30) | none yet (the repair after placement stood at -1,146.1 ps on `key.cp_revoked`, port to port) | none yet | 1.6 GB so far | `pnr-grt-msl_keystore` |
+| `msl_qm` | 113,872 | 8,520 | none | clock tree, stopped at hand-in in the repair after it | none (the repair had brought the worst path to -0.3 ps, `u_arb.has_work`, flop to flop) | none | 2.0 GB so far | `pnr-grt-msl_qm` |
+| `msl_keystore` | 40,608 | 4,048 | 16 `fakeram7_256x256` | global route, stopped at hand-in in the router's 16th extra iteration of 30 | none (the repair after placement stood at -1,146.1 ps on `key.cp_revoked`, port to port) | none | 1.6 GB so far | `pnr-grt-msl_keystore` |
 
 Every unit above was run on its RTL as it is on this tree. No ECO or metal
 patch was used, and the tree holds no such script.
@@ -744,8 +744,8 @@ Each line is a failing test, a missed target or a feature not built yet.
   Routed in detail, `msl_entropy`, `msl_mmul_lane` and `msl_rot_stage_rd`
   meet it, and globally routed, `msl_dma`, `msl_seq` and `msl_scalar` do.
   `msl_regs`, `msl_dispatch`, `msl_rot_fuse` and `msl_rot_regs` miss it,
-  and the runs of `msl_qm` and `msl_keystore` had not finished (the placed
-  table and its notes). `make
+  and the runs of `msl_qm` and `msl_keystore` were stopped unfinished (the
+  placed table and its notes). `make
   synth-pke` finished once, on a copy of the tree from before this tree's
   multiplier split and new programs (4.9 million cells, 434,904 flops, 2.3 hours and 6.7 GB; a first run was
   stopped by the out-of-memory killer on the shared machine), but its static
@@ -905,14 +905,13 @@ Each line is a failing test, a missed target or a feature not built yet.
   combinationally on `func_enable` and the reset set through a 64-to-1
   select, a path from input ports to an output port. With those inputs at
   20 % of the period and the output at half, 750 ps are left for the
-  select. The placement of `msl_qm` on
-  this tree had not reached global routing at hand-in, and its repair
-  after the clock tree stood at -185.3 ps on `u_arb.func_ok`, a path from
-  flop to flop, so the unit has no timing figure yet.
+  select. The placement of `msl_qm` on this tree was stopped in the repair
+  after the clock tree, before global routing, so the unit has no timing
+  figure yet.
 - `msl_keystore` answers its key port (`rsv_*`, `cp_*`) in the cycle of the
   request, so its repair after placement on this tree stood at -1,146.1 ps
   on `key.cp_revoked`, a path from input ports to an output port. Its
-  global route had not finished at hand-in.
+  global route was stopped unfinished.
 - The dispatcher acks a reset set 138 to 142 cycles after the memory
   releases the last voided read beat or takes the held write data of a
   stopped unload, because the DMA sends the rest of an accepted write as
