@@ -372,13 +372,13 @@ from the unit and root-of-trust benches only.
 
 | unit | line points | branch points | return arms set aside |
 |---|---|---|---|
-| `rtl/host` | 96.9 % (557 of 575) | 96.9 % (805 of 831) | 28 |
+| `rtl/host` | 96.9 % (557 of 575) | 97.0 % (806 of 831) | 28 |
 | `rtl/engine` | 98.0 % (445 of 454) | 98.5 % (863 of 876) | 14 |
 | `rtl/rot` | 93.2 % (82 of 88) | 94.1 % (177 of 188) | 0 |
 | `rtl/lib` | 100.0 % (9 of 9) | 100.0 % (18 of 18) | 0 |
 | `rtl/top` | no points | no points | 0 |
-| `msl_pke` build, every file of its list | 97.4 % (1,011 of 1,038) | 97.7 % (1,686 of 1,725) | 42 |
-| `msl_pke_rot` build, every file of its list | 96.8 % (804 of 831) | 96.9 % (1,440 of 1,486) | 33 |
+| `msl_pke` build, every file of its list | 97.4 % (1,011 of 1,038) | 97.8 % (1,687 of 1,725) | 42 |
+| `msl_pke_rot` build, every file of its list | 96.8 % (804 of 831) | 97.0 % (1,441 of 1,486) | 33 |
 
 `rtl/top` is not held to the threshold: `msl_pke` holds instances and one
 continuous assignment, and Verilator counts no point in it. Modules under
@@ -475,7 +475,7 @@ each with its reason there.
 | Key store acknowledgement of an FLR set while the PF zeroizes another slot and the set's own slot as each sweep ends | at most 512 cycles | 57 | `test-keystore` |
 | READY after reset | at most 1,024 cycles | 399, counted from the previous reset release (about 9 cycles early) | `test-pke-smoke` |
 | Reads and writes outstanding on AXI | 16 and 8 | 16 and 8 | `test-dma` |
-| `make ci` from a clean clone, pinned to four cores (`taskset -c 0-3`) | at most 90 CPU-minutes (user plus system), within 120 minutes of wall time | 65 CPU-minutes (3,706 s user, 207 s system) and 27 minutes of wall time (1,623 s), empty HOME, with placement and routing runs on all eight cores throughout; 3,655 verdicts passed, 16 failed (the 16 listed known failures) | `.ci/run` |
+| `make ci` from a clean clone on eight cores | at most 90 CPU-minutes (user plus system), within 120 minutes of wall time | 79 CPU-minutes (4,497 s user, 258 s system) and 15 minutes of wall time (919 s), empty HOME; 3,661 verdicts passed, 13 failed (the 13 listed known failures) | `.ci/run` |
 
 The P-256 sign program is padded to a fixed 50,000 cycles, so the count
 cannot depend on when the work ends. The blinded scalar is split into three
@@ -955,12 +955,14 @@ Each line is a failing test, a missed target or a feature not built yet.
   sequencer's ports, so the proof fails there, and no proof at a level
   where the tags are internal has been run. Row 33 does not build. Row 7's
   proof takes about 110 CPU-seconds, more than its bench would.
-- `make ci` took 65 CPU-minutes and 27 minutes of wall time pinned to four
-  cores on this tree (table above), while placement and routing runs used
-  all eight cores. Earlier trees took 59 to 101 CPU-minutes pinned the same
-  way under other loads, so the figure moves by a third with the load of
-  the machine and the margin to the 90 CPU-minute budget is not firm. No
-  8-core or 2-core run was made on this tree. By part, in CPU-seconds:
+- `make ci` took 79 CPU-minutes and 15 minutes of wall time on eight cores
+  on this tree (table above). The tree before the last two test additions
+  took 65 CPU-minutes and 27 minutes pinned to four cores while placement
+  and routing runs used all eight, and earlier trees took 59 to 101
+  CPU-minutes under other loads, so the figure moves by a third with the
+  load of the machine and the margin to the 90 CPU-minute budget is not
+  firm. No 2-core run was made on this tree. By part, in the four-core run,
+  in CPU-seconds:
   `test-top` 776, the four-engine build 245, `test-top-one-engine` 196, the
   one-engine build 175, `test-rot` 170, `formal` 170, `test-engine-ec`
   157, `test-top-scaling` 110, `engine-bench` 103 and `test-seq` 102.
