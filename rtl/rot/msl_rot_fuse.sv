@@ -59,7 +59,7 @@ module msl_rot_fuse
   logic            header_fire;
   logic            stage_fire;
 
-  assign header_req = (state == L_HEADER) && (!tamper_seen || (held && !held_stage));
+  assign header_req = (state == L_HEADER) && !tamper_seen;
   assign grant_header = held ? !held_stage : header_req;
   assign fuse_req_valid = rst_n && !outstanding && (grant_header || stage_fuse.req_valid);
   assign fuse_req_addr = grant_header ? fuse_addr_t'(slot) : stage_fuse.req_addr;
