@@ -567,7 +567,7 @@ either corner.
 | `msl_scalar` (in `msl_scalar_syn`) | 61,278 | 7,191 | none | global route, on the tree before this landing (the unit is unchanged) | +188.4 | +28.4 | 1.8 GB | `pnr-grt-msl_scalar_syn` |
 | `msl_regs` | 103,055 | 12,026 | none | global route | -253.1 (11,720 endpoints, all flop to `qcfg` output port) | +49.5 | 3.6 GB | `pnr-grt-msl_regs` |
 | `msl_dispatch` | 79,904 | 11,144 | none | global route | -442.9 (78 endpoints: 77 port to port, and `fnrst.ack` at -29.4 from a flop) | +41.2 | 2.2 GB | `pnr-grt-msl_dispatch` |
-| `msl_rot_fuse` | 2,383 | 377 | none | global route | -108.8 (77 endpoints, all port to port) | +52.8 | 0.4 GB | `pnr-grt-msl_rot_fuse` |
+| `msl_rot_fuse` | 2,078 | 377 | none | global route | -113.7 (77 endpoints, all port to port) | +52.7 | 0.4 GB | `pnr-grt-msl_rot_fuse` |
 | `msl_rot_regs` | 4,810 | 724 | none | global route | -82.1 (1 endpoint, port to port) | +49.4 | 0.5 GB | `pnr-grt-msl_rot_regs` |
 | `msl_qm` | 113,872 | 8,520 | none | clock tree, stopped at hand-in in the repair after it | none (the repair had brought the worst path to -0.3 ps, `u_arb.has_work`, flop to flop) | none | 2.0 GB so far | `pnr-grt-msl_qm` |
 | `msl_keystore` | 40,608 | 4,048 | 16 `fakeram7_256x256` | global route, stopped at hand-in in the router's 16th extra iteration of 30 | none (the repair after placement stood at -1,146.1 ps on `key.cp_revoked`, port to port) | none | 1.6 GB so far | `pnr-grt-msl_keystore` |
