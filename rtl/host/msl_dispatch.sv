@@ -76,6 +76,7 @@ module msl_dispatch
   logic dec_push_ready;
   djob_t dec_push_job;
   logic dec_push_key_load;
+  logic dec_push_tamper;
   logic dec_fn_busy;
 
   // QUEUE HEAD
@@ -215,6 +216,7 @@ module msl_dispatch
       .push_ready   (dec_push_ready),
       .push_job     (dec_push_job),
       .push_key_load(dec_push_key_load),
+      .push_tamper  (dec_push_tamper),
       .end_valid    (src_end_valid[END_DECODE]),
       .end_ready    (src_end_ack[END_DECODE]),
       .end_tag      (src_end_tag[END_DECODE]),
@@ -234,6 +236,7 @@ module msl_dispatch
       .push_ready   (dec_push_ready),
       .push_job     (dec_push_job),
       .push_key_load(dec_push_key_load),
+      .push_tamper  (dec_push_tamper),
       .head_valid   (head_valid),
       .head_job     (head_job),
       .head_key_load(head_key_load),

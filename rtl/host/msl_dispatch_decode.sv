@@ -37,6 +37,7 @@ module msl_dispatch_decode
     input  logic  push_ready,
     output djob_t push_job,
     output logic  push_key_load,
+    output logic  push_tamper,
 
     // END OUT
     output logic    end_valid,
@@ -276,9 +277,11 @@ module msl_dispatch_decode
   assign rsv_owner = desc.owner_mask;
 
   // A reserved KEY_LOAD is always queued, even when its function is being
-  // reset, so that the stager closes the reservation.
+  // reset, so that the stager closes the reservation. A tamper rise seen since
+  // the job was taken goes with it, because the queue marks only later rises.
   assign push_valid = (state == D_PUSH);
   assign push_key_load = is_key_load;
+  assign push_tamper = tamper_hit;
   assign push_job.tag = tag;
   assign push_job.func = func;
   assign push_job.op = op;

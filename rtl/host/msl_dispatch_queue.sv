@@ -14,6 +14,7 @@ module msl_dispatch_queue
     output logic  push_ready,
     input  djob_t push_job,
     input  logic  push_key_load,
+    input  logic  push_tamper,
 
     // HEAD
     output logic  head_valid,
@@ -83,7 +84,7 @@ module msl_dispatch_queue
         entry_used[i]     <= 1'b1;
         entry_key_load[i] <= push_key_load;
         entry_dropped[i]  <= push_hit;
-        entry_tamper[i]   <= tamper_rise;
+        entry_tamper[i]   <= tamper_rise || push_tamper;
       end else if (pop_here) begin
         entry_used[i]    <= 1'b0;
         entry_dropped[i] <= 1'b0;
