@@ -278,16 +278,19 @@
   endtask
 
   // SET ACK AGAINST ZEROIZE COMMANDS
-  // Until hammer_until, a command for each hammered slot lands in the cycle
-  // in which the sweep writes that slot's last row, which keeps the slot
-  // marked. The command is raised one cycle ahead because the store
-  // registers its requests.
+  // Until hammer_until, a command for each hammered slot is raised in the
+  // cycle in which the sweep clears that slot's last row. The store
+  // registers its requests, so the command lands in the next cycle and marks
+  // the slot again for a further pass.
   localparam logic [3:0] SWEEP_ROW_BEFORE_LAST = 4'(SLOT_WORDS / 32 - 2);
+  localparam logic [3:0] SWEEP_ROW_LAST = 4'(SLOT_WORDS / 32 - 1);
 
   logic hammer_on = 1'b0;
   longint hammer_until = 0;
   slot_t hammer_slot[2];
   int hammer_hits[2];
+  int hammer_marks[2];  // commands that landed on a swept slot
+  logic hammer_raised[2] = '{1'b0, 1'b0};
 
   initial begin
     forever begin
@@ -298,8 +301,14 @@
         if (hammer_on && cycle < hammer_until) begin
           /*verilator unroll_disable*/
           for (int h = 0; h < 2; h++) begin
+            if (hammer_raised[h] && u_keystore.zero_now[hammer_slot[h]]
+                && !u_keystore.zero_mark[hammer_slot[h]]) begin
+              hammer_marks[h]++;
+            end
+            hammer_raised[h] = 1'b0;
             if (u_keystore.zero_mark[hammer_slot[h]] && (u_keystore.sweep_slot == hammer_slot[h])
-                && (u_keystore.sweep_row == SWEEP_ROW_BEFORE_LAST)) begin
+                && (u_keystore.sweep_row == SWEEP_ROW_LAST)) begin
+              hammer_raised[h] = 1'b1;
               key_cmd_valid = 1'b1;
               key_cmd_all   = 1'b0;
               key_cmd_slot  = hammer_slot[h];
@@ -312,7 +321,7 @@
   end
 
   // An FLR of function 1 owns slot 1, while the PF keeps slot 20 marked and
-  // marks slot 1 again as the set's own sweep of it ends. The key store must
+  // marks slot 1 again each time the sweep has cleared it. The key store must
   // ack within one sweep pass over every slot and the cycles that mark them.
   // The commands stop 450 cycles into the set, so that no mark outlives the
   // zeroization bound of the checker when the ack is held.
@@ -337,18 +346,20 @@
     hammer_slot[1] = SET_SLOT;
     hammer_hits[0] = 0;
     hammer_hits[1] = 0;
+    hammer_marks[0] = 0;
+    hammer_marks[1] = 0;
     hammer_until = cycle + 452;
     hammer_on = 1'b1;
     function_reset(1, 1'b0, 1'b1, cycles);
-    check(hammer_hits[0] > 0 && hammer_hits[1] > 0, $sformatf(
-          "commands met the sweep end %0d times on slot %0d and %0d times on slot %0d",
-          hammer_hits[0], OTHER_SLOT, hammer_hits[1], SET_SLOT));
+    check(hammer_marks[0] > 0 && hammer_marks[1] > 0, $sformatf(
+          "commands marked slot %0d again %0d times and slot %0d %0d times after their sweeps (%0d and %0d raised)",
+          OTHER_SLOT, hammer_marks[0], SET_SLOT, hammer_marks[1], hammer_hits[0], hammer_hits[1]));
     check(key_ack_cycles >= 0 && key_ack_cycles <= SWEEP_PASS_BOUND, $sformatf(
           "key store acked the set after %0d cycles under zeroize commands, bound %0d",
           key_ack_cycles, SWEEP_PASS_BOUND));
     check(!key.slot_valid[SET_SLOT] && !key.slot_loading[SET_SLOT], "slot of the set not empty at the ack");
-    $display("MEASURE keystore_set_ack_under_commands_cycles %0d (FLR of function 1, PF commands at every sweep end)",
-             key_ack_cycles);
+    $display("MEASURE keystore_set_ack_under_commands_cycles %0d (FLR of function 1, slots %0d and %0d marked again %0d and %0d times)",
+             key_ack_cycles, SET_SLOT, OTHER_SLOT, hammer_marks[1], hammer_marks[0]);
 
     // Commands stopped, both slots clear within one pass
     @(negedge clk);
