@@ -52,7 +52,16 @@ module msl_dma_chk
     input logic [AXI_ID_BITS-1:0] wr_take_id   [2],
     input logic [            1:0] wr_answer,
     input logic [AXI_ID_BITS-1:0] wr_answer_id [2],
-    input logic [            1:0] wr_answer_err
+    input logic [            1:0] wr_answer_err,
+
+    // COMPLETION CLIENT
+    input logic                             cpl_take,
+    input logic         [AXI_ADDR_BITS-1:0] cpl_addr,
+    input field_bytes_t                     cpl_bytes,
+    input func_t                            cpl_func,
+    input logic         [  AXI_ID_BITS-1:0] cpl_id,
+    input logic                             cpl_data_ready,
+    input logic                             cpl_word
 );
 
   localparam int unsigned BEAT_BITS = $clog2(AXI_STRB_BITS);
@@ -245,6 +254,88 @@ module msl_dma_chk
   write_answered_once :
   assert property (@(posedge clk) disable iff (!rst_n) wr_stray == '0);
 
+  // COMPLETION WORDS AFTER THEIR AW
+  // The queue manager fixes a completion's status in the cycle after it first sees data_ready,
+  // and the tamper rule places the completion by the first cycle its AW is valid. So data_ready
+  // of a completion write must not rise before that write's first AW has been valid at the
+  // port. Every accepted completion write is kept in order with its bursts still to come at AW
+  // and its words still to be taken. A function reset drops none of them, because their bursts
+  // go out with zero strobes and their words are still taken.
+  localparam int unsigned CPL_DEPTH = 16;
+  localparam int unsigned CPL_INDEX_BITS = $clog2(CPL_DEPTH);
+
+  logic [AXI_ADDR_BITS-1:0] cpl_next_addr[CPL_DEPTH];  // address of the next AW
+  logic [AXI_ID_BITS-1:0] cpl_write_id[CPL_DEPTH];
+  func_t cpl_write_func[CPL_DEPTH];
+  int cpl_beats_left[CPL_DEPTH];  // beats not yet seen at AW
+  int cpl_words_left[CPL_DEPTH];
+  logic [CPL_DEPTH-1:0] cpl_shown;  // first AW valid in an earlier cycle
+
+  int cpl_pushed;
+  int cpl_aw_done;  // writes with every AW seen
+  int cpl_words_done;  // writes with every word taken
+  logic aw_waiting;
+  logic aw_first;
+  logic [CPL_INDEX_BITS-1:0] aw_slot;
+  logic [CPL_INDEX_BITS-1:0] word_slot;
+  logic cpl_aw_open;
+  logic cpl_words_open;
+  logic cpl_aw_match;
+
+  assign aw_first = m_axi_awvalid && !aw_waiting;
+  assign aw_slot = CPL_INDEX_BITS'(cpl_aw_done);
+  assign word_slot = CPL_INDEX_BITS'(cpl_words_done);
+  assign cpl_aw_open = cpl_aw_done != cpl_pushed;
+  assign cpl_words_open = cpl_words_done != cpl_pushed;
+  assign cpl_aw_match = aw_first && cpl_aw_open && m_axi_awaddr == cpl_next_addr[aw_slot] &&
+      m_axi_awid == cpl_write_id[aw_slot] && m_axi_awuser == cpl_write_func[aw_slot];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_pushed <= 0;
+      cpl_aw_done <= 0;
+      cpl_words_done <= 0;
+      cpl_shown <= '0;
+      aw_waiting <= 1'b0;
+    end else begin
+      aw_waiting <= m_axi_awvalid && !m_axi_awready;
+
+      if (cpl_aw_match) begin
+        cpl_shown[aw_slot] <= 1'b1;
+        cpl_next_addr[aw_slot] <= m_axi_awaddr + ((AXI_ADDR_BITS'(m_axi_awlen) + 1) << BEAT_BITS);
+        cpl_beats_left[aw_slot] <= cpl_beats_left[aw_slot] - int'(m_axi_awlen) - 1;
+        if (cpl_beats_left[aw_slot] <= int'(m_axi_awlen) + 1) cpl_aw_done <= cpl_aw_done + 1;
+      end
+
+      if (cpl_word && cpl_words_open) begin
+        cpl_words_left[word_slot] <= cpl_words_left[word_slot] - 1;
+        if (cpl_words_left[word_slot] == 1) cpl_words_done <= cpl_words_done + 1;
+      end
+
+      if (cpl_take) begin
+        cpl_next_addr[CPL_INDEX_BITS'(cpl_pushed)] <= {
+          cpl_addr[AXI_ADDR_BITS-1:BEAT_BITS], BEAT_BITS'(0)
+        };
+        cpl_write_id[CPL_INDEX_BITS'(cpl_pushed)] <= cpl_id;
+        cpl_write_func[CPL_INDEX_BITS'(cpl_pushed)] <= cpl_func;
+        cpl_beats_left[CPL_INDEX_BITS'(cpl_pushed)] <=
+            ((int'(cpl_addr[BEAT_BITS-1:0]) + int'(cpl_bytes) - 1) >> BEAT_BITS) + 1;
+        cpl_words_left[CPL_INDEX_BITS'(cpl_pushed)] <= (int'(cpl_bytes) + 7) >> 3;
+        cpl_shown[CPL_INDEX_BITS'(cpl_pushed)] <= 1'b0;
+        cpl_pushed <= cpl_pushed + 1;
+      end
+    end
+  end
+
+  completion_model_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_pushed - cpl_aw_done < CPL_DEPTH && cpl_pushed - cpl_words_done < CPL_DEPTH);
+
+  completion_data_ready_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_data_ready |-> cpl_words_open &&
+      (cpl_shown[word_slot] || (cpl_aw_match && aw_slot == word_slot)));
+
 
   // COVER POINTS
   // Each error response on each channel, the queue manager's by its AXI ID
@@ -320,5 +411,12 @@ bind msl_dma msl_dma_chk u_msl_dma_chk (
     .wr_answer({unload_wr.rsp_valid && unload_wr.rsp_ready, cpl_wr.rsp_valid && cpl_wr.rsp_ready}),
     .wr_answer_id('{cpl_wr.rsp_id, unload_wr.rsp_id}),
     .wr_answer_err({unload_wr.rsp_err, cpl_wr.rsp_err}),
+    .cpl_take(cpl_wr.req_valid && cpl_wr.req_ready),
+    .cpl_addr(cpl_wr.req_addr),
+    .cpl_bytes(cpl_wr.req_bytes),
+    .cpl_func(cpl_wr.req_func),
+    .cpl_id(cpl_wr.req_id),
+    .cpl_data_ready(cpl_wr.data_ready),
+    .cpl_word(cpl_wr.data_valid && cpl_wr.data_ready),
     .*
 );
