@@ -1,7 +1,7 @@
 # Memory master and entropy buffer unit tests
 DMA_BUILD := $(BUILD)/dma
 ENTROPY_SEED ?= 1
-DMA_CASES := read_fields write_fields raw_mixed errors void flr flr_all flr_cpl flr_set flr_set_pf reset_mid reset_held outstanding
+DMA_CASES := read_fields write_fields raw_mixed errors void flr flr_all flr_cpl flr_set flr_set_pf reset_mid reset_held outstanding cpl_errors
 ENTROPY_SOURCES := -f rtl/common.f -f rtl/lib/lib_chk.f -f rtl/host/dma.f -f rtl/host/dma_chk.f \
                    dv/unit/dma/tb_entropy.sv
 

@@ -121,6 +121,8 @@ package dma_tb_pkg;
     int writes_open_user[NUM_FUNCS];
     int reads_open_user[NUM_FUNCS];
 
+    int qm_b_resps[4];  // B responses on the queue manager's ID, by BRESP
+
     bit kill_active;
     bit [NUM_FUNCS-1:0] kill_funcs;
     longint kill_cycle;
@@ -345,6 +347,7 @@ package dma_tb_pkg;
       end
 
       if (axi.bvalid && axi.bready) begin
+        if (b_cur.id == int'(AXI_ID_QM)) qm_b_resps[b_cur.resp]++;
         foreach (bq[index]) begin
           if (bq[index] == b_cur) begin
             bq.delete(index);

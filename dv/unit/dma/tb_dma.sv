@@ -385,6 +385,47 @@ module tb_dma;
     if (caught == 0) rep.fail("no reset met a waiting completion request");
   endtask
 
+  // Completion writes answered with DECERR and SLVERR among clean ones, beside result writes.
+  // Beats with address bit 4 set answer DECERR, the others SLVERR.
+  task automatic case_cpl_errors();
+    int decerr_writes = 0;
+    int slverr_writes = 0;
+    /*verilator unroll_disable*/
+    for (int n = 0; n < 120; n++) begin
+      request_t r = make_raw(CPL_BYTES, rng.range(0, 63));
+      case (n % 4)
+        0: begin
+          r.addr[4] = 1'b1;
+          mem.bad[r.first_beat()] = 1;
+          decerr_writes++;
+        end
+        1: begin
+          r.addr[4] = 1'b0;
+          mem.bad[r.first_beat()] = 1;
+          slverr_writes++;
+        end
+        default: ;
+      endcase
+      cpl.pending.push_back(r);
+      unload.pending.push_back(make_field(rng.range(1, 8), rng.range(0, 63), 0));
+    end
+    drain(100000);
+    if (cpl.requests_done != 120 || unload.requests_done != 120) begin
+      rep.fail($sformatf("done: %0d completions, %0d writes", cpl.requests_done,
+                         unload.requests_done));
+    end
+    $display("completion writes answered DECERR %0d, SLVERR %0d, with rsp_err %0d",
+             mem.qm_b_resps[AXI_RESP_DECERR], mem.qm_b_resps[AXI_RESP_SLVERR], cpl.errors_seen);
+    if (mem.qm_b_resps[AXI_RESP_DECERR] != decerr_writes ||
+        mem.qm_b_resps[AXI_RESP_SLVERR] != slverr_writes) begin
+      rep.fail($sformatf("%0d DECERR and %0d SLVERR placed", decerr_writes, slverr_writes));
+    end
+    if (cpl.errors_seen != decerr_writes + slverr_writes) begin
+      rep.fail($sformatf("rsp_err on %0d completion writes", cpl.errors_seen));
+    end
+    if (unload.errors_seen != 0) rep.fail("rsp_err on a result write to clean memory");
+  endtask
+
   // One set on the reset bus, held until the ack
   task automatic reset_set(bit [NUM_FUNCS-1:0] funcs);
     fn_funcs = funcs;
@@ -694,6 +735,7 @@ module tb_dma;
       "reset_mid":    case_reset_mid();
       "reset_held":   case_reset_held();
       "outstanding":  case_outstanding();
+      "cpl_errors":   case_cpl_errors();
       default:        rep.fail($sformatf("unknown case %s", case_name));
     endcase
 
