@@ -383,6 +383,7 @@ module tb_qm;
   int     write_latency = 12;
   int     write_data_delay = 0;  // cycles from a request to its AW, before any word is taken
   int     writes_total = 0;
+  bit     write_rsp_hold = 1'b0;  // responses held for the test to drive
 
   // As the DMA does, a completion write of a function in the set in service is held
   bit write_ready_roll = 1'b0;
@@ -401,7 +402,8 @@ module tb_qm;
           (($urandom % 100) < write_ready_pct);
       cpl_wr.data_ready = (($urandom % 100) < write_ready_pct) &&
           !(write_data_wait.size() != 0 && write_data_wait[0].data_due > cycle);
-      if (!cpl_wr.rsp_valid && write_rsp_wait.size() != 0 && write_rsp_wait[0].due <= cycle) begin
+      if (!write_rsp_hold && !cpl_wr.rsp_valid && write_rsp_wait.size() != 0 &&
+          write_rsp_wait[0].due <= cycle) begin
         cpl_wr.rsp_valid = 1'b1;
         cpl_wr.rsp_id    = AXI_ID_QM;
         cpl_wr.rsp_err   = write_error.exists(write_rsp_wait[0].addr);
@@ -673,13 +675,15 @@ module tb_qm;
 
   // One set on the reset bus: flr marks the functions reset by FLR, the rest are disables.
   // Fetch enables of disabled_funcs fall with valid, as the register block drives them.
+  // The set is raised at the next negedge, or at this one with at_once.
   task automatic reset_set(input logic [NUM_FUNCS-1:0] funcs, input logic [NUM_FUNCS-1:0] flr,
-                           input int hold_cycles = 50, input logic [NUM_FUNCS-1:0] disabled_funcs = '0);
+                           input int hold_cycles = 50, input logic [NUM_FUNCS-1:0] disabled_funcs = '0,
+                           input bit at_once = 1'b0);
     int start_cycle;
     int acks;
     bit all;
     all = (flr[0] == 1'b1);
-    @(negedge clk);
+    if (!at_once) @(negedge clk);
     qcfg.func_enable = qcfg.func_enable & ~disabled_funcs;
     fnrst.valid = 1'b1;
     fnrst.funcs = all ? '1 : funcs;
@@ -774,6 +778,7 @@ module tb_qm;
     /*verilator unroll_disable*/
     for (int q = 0; q < NUM_QUEUES; q++) irq_pending_model[q] = 1'b0;
     hold_ends = 1'b0;
+    write_rsp_hold = 1'b0;
     void_on_reset = 1'b0;
     dispatched_total = 0;
     irq_count = 0;

@@ -1022,6 +1022,85 @@ task automatic test_cpl_kept_then_flr();
   verdict("qm_cpl_kept_then_flr");
 endtask
 
+// COMPLETION ABANDONED AS AN OLDER RESPONSE RETURNS
+// Function 2's completion is abandoned by its FLR in the writer's queue,
+// address low and address high steps, each time in the cycle in which the
+// response of function 1's completion returns. The writer takes the response
+// first, stays in its step for that cycle and retires the abandoned entry in
+// the next one. Function 2's completion is never requested.
+task automatic test_cpl_abandon_meets_response();
+  string step_names[3] = '{"queue", "address low", "address high"};
+  int watch_states[3] = '{1, 3, 4};  // writer state in the cycle the set rises
+  int response_delays[3] = '{1, 0, 0};  // cycles from the rise to the abandon
+  /*verilator unroll_disable*/
+  for (int step = 0; step < 3; step++) begin
+    int start_cycle;
+    int abandon_state;
+    reset_dut();
+    hold_ends = 1'b1;
+    write_rsp_hold = 1'b1;
+    setup_queue(1, 1, 4, 1, 4);
+    setup_queue(2, 2, 4, 1, 4);
+    submit(1, 1);
+    submit(2, 1);
+    start_cycle = cycle;
+    while (running.size() != 2 && cycle - start_cycle < 500) @(negedge clk);
+    check(running.size() == 2, $sformatf("%s: jobs not dispatched", step_names[step]));
+
+    // Function 1's completion is written and its response held
+    foreach (running[t]) if (running[t].func == 1) running[t].held = 1'b0;
+    start_cycle = cycle;
+    while (write_rsp_wait.size() == 0 && cycle - start_cycle < 500) @(negedge clk);
+    check(write_rsp_wait.size() == 1, $sformatf(
+          "%s: function 1's completion not written", step_names[step]));
+
+    foreach (running[t]) if (running[t].func == 2) running[t].held = 1'b0;
+    start_cycle = cycle;
+    while (int'(dut.u_cpl.state) != watch_states[step] && cycle - start_cycle < 500) @(negedge clk);
+    check(int'(dut.u_cpl.state) == watch_states[step], $sformatf(
+          "%s: function 2's completion not in the writer", step_names[step]));
+    abandon_state = (step == 0) ? 2 : watch_states[step];
+    fork
+      reset_set(64'd1 << 2, 64'd1 << 2, 20, '0, 1'b1);
+      begin
+        repeat (response_delays[step]) @(negedge clk);
+        cpl_wr.rsp_valid = 1'b1;
+        cpl_wr.rsp_id    = AXI_ID_QM;
+        cpl_wr.rsp_err   = 1'b0;
+        check(int'(dut.u_cpl.state) == abandon_state, $sformatf(
+              "%s: writer in state %0d as the response returns", step_names[step],
+              int'(dut.u_cpl.state)));
+        @(negedge clk);
+        check(int'(dut.u_cpl.state) == abandon_state, $sformatf(
+              "%s: writer left state %0d in the response cycle", step_names[step],
+              abandon_state));
+        @(negedge clk);
+        check(int'(dut.u_cpl.state) == 0, $sformatf(
+              "%s: abandoned completion not retired after the response", step_names[step]));
+      end
+    join
+    check(write_rsp_wait.size() == 0, $sformatf(
+          "%s: function 1's response not taken", step_names[step]));
+    wait_cycles(20);
+    check(writes_total == 1, $sformatf(
+          "%s: %0d completion requests, only function 1's expected", step_names[step],
+          writes_total));
+
+    // Both queues go on after the FLR
+    write_rsp_hold = 1'b0;
+    hold_ends = 1'b0;
+    ring_reset_queue(2);
+    qcfg.enable[2] = 1'b1;
+    submit(1, 2);
+    submit(2, 2);
+    drain($sformatf("queues after the abandon in the %s step", step_names[step]));
+    check(written[1] == 3 && written[2] == 2, $sformatf(
+          "%s: %0d and %0d completions, expected 3 and 2", step_names[step], written[1],
+          written[2]));
+  end
+  verdict("qm_cpl_abandon_meets_response");
+endtask
+
 task automatic run_tests();
   int seed;
   if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -1049,6 +1128,7 @@ task automatic run_tests();
   test_cpl_held_behind_reset();
   test_cpl_reset_waits();
   test_cpl_kept_then_flr();
+  test_cpl_abandon_meets_response();
   test_flr_set(1'b0, "qm_flr_set");
   test_flr_set(1'b1, "qm_flr_set_voided_reads");
   test_flr_and_disable_set();

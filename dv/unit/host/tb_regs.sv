@@ -580,6 +580,9 @@ module tb_regs;
     expect_reg(0, qoff(4, SQ_BASE_LO), 32'h0000_1000, "base written while enabled");
     expect_reg(0, qoff(4, STATUS), {8'd5, 3'b0, 5'b00101, 4'b0, 12'd12},
                "CFG_IGNORED after base write");
+    write_reg(0, qoff(4, STATUS), 32'hFFFB_FFFF);
+    expect_reg(0, qoff(4, STATUS), {8'd5, 3'b0, 5'b00101, 4'b0, 12'd12},
+               "STATUS write without the CFG_IGNORED bit");
     write_reg(0, qoff(4, STATUS), 32'h0004_0000);
     expect_reg(0, qoff(4, STATUS), {8'd5, 3'b0, 5'b00001, 4'b0, 12'd12}, "CFG_IGNORED W1C");
 
