@@ -1097,6 +1097,21 @@ task automatic test_cpl_abandon_meets_response();
     check(written[1] == 3 && written[2] == 2, $sformatf(
           "%s: %0d and %0d completions, expected 3 and 2", step_names[step], written[1],
           written[2]));
+
+    // The abandoned entry is free again, so all 16 jobs can be in flight at once
+    hold_ends = 1'b1;
+    setup_queue(3, 3, 4, 1, 4);
+    setup_queue(4, 4, 4, 1, 4);
+    /*verilator unroll_disable*/
+    for (int q = 1; q <= 4; q++) submit(q, 4);
+    start_cycle = cycle;
+    while (running.size() != NUM_JOBS && cycle - start_cycle < 2000) @(negedge clk);
+    check(running.size() == NUM_JOBS, $sformatf(
+          "%s: %0d of %0d jobs in flight after the abandon", step_names[step], running.size(),
+          NUM_JOBS));
+    hold_ends = 1'b0;
+    release_ends();
+    drain($sformatf("full job table after the abandon in the %s step", step_names[step]));
   end
   verdict("qm_cpl_abandon_meets_response");
 endtask
