@@ -16,9 +16,11 @@ import ucode_model as model  # noqa: E402
 
 SIGN = "rtl/ucode/p256_sign.py"
 SOURCES = [SIGN, "rtl/ucode/p256_key_load.py"] + [
-    f"dv/unit/engine/ucode/{name}.py" for name in ("war", "waw", "abpc", "burst", "chain")]
+    f"dv/unit/engine/ucode/{name}.py"
+    for name in ("war", "waw", "abpc", "burst", "chain", "flag", "status", "scalar_war")]
 
-ENG_OK, ENG_FAULT, ENG_ZERO_RESULT, ENG_ABORTED = 0, 1, 2, 5
+ENG_OK, ENG_FAULT, ENG_ZERO_RESULT, ENG_SIG_INVALID, ENG_INVALID_INPUT, ENG_ABORTED = range(6)
+JOB_SCRUB, JOB_DRAIN = 3, 4
 
 MASK64 = (1 << 64) - 1
 
@@ -32,7 +34,16 @@ def run_model(code, prog, staged, hook=None):
     for addr, value in staged.items():
         engine.mem[addr] = value
     engine.run(prog["entry"], hook=hook)
-    status = ENG_FAULT if engine.fault else ENG_ZERO_RESULT if engine.zero else ENG_OK
+    if engine.fault:
+        status = ENG_FAULT
+    elif engine.invalid:
+        status = ENG_INVALID_INPUT
+    elif engine.rejected:
+        status = ENG_SIG_INVALID
+    elif engine.zero:
+        status = ENG_ZERO_RESULT
+    else:
+        status = ENG_OK
     return engine.mem, status
 
 
@@ -46,9 +57,28 @@ def sign_staging(e, d, entropy):
     return staged
 
 
-def write_case(out, name, prog, staged, image, status, abort_after=0, corrupt=0, reset_after=0):
+def operands(values):
+    staged = {}
+    for i, value in enumerate(values):
+        for w in range(4):
+            staged[16 * i + w] = (value >> (64 * w)) & MASK64
+        staged[16 * i + 4] = value >> 256
+    return staged
+
+
+def ordered(rng, less):
+    """Two values below 2p, the first below the second when less is set"""
+    low, high = below_2p(rng), below_2p(rng)
+    while low == high:
+        high = below_2p(rng)
+    low, high = min(low, high), max(low, high)
+    return (low, high) if less else (high, low)
+
+
+def write_case(out, name, prog, staged, image, status, abort_after=0, corrupt=0, reset_after=0,
+               abort_state=0, together=0):
     out.write(f"case {name} {prog['op']} {prog['size']} {status} {abort_after} {reset_after} "
-              f"{corrupt}\n")
+              f"{corrupt} {abort_state} {together}\n")
     for addr, value in sorted(staged.items()):
         if value:
             out.write(f"stage {addr} {value:x}\n")
@@ -72,6 +102,8 @@ def main():
     with open(args.pkg, "w", encoding="ascii") as handle:
         handle.write(ucode_asm.emit(code, programs, SOURCES, labels=True))
     progs = {p["name"]: p for p in programs}
+    if len(progs) != len(programs):
+        raise SystemExit("two programs of the bench ROM share an opcode and size")
 
     with open(args.cases, "w", encoding="ascii") as out:
         # HAZARD PROGRAMS
@@ -151,6 +183,47 @@ def main():
         if status != ENG_FAULT:
             raise SystemExit("fault case did not end FAULT in the model")
         write_case(out, "sign_fault", prog, staged, image, status, corrupt=1)
+
+        # SCALAR WORD RESULTS OVER REGISTERS STILL READ
+        prog = progs["RSA_CRT_SIGN_RSA2048"]
+        staged = operands([below_2p(rng) for _ in range(8)])
+        image, status = run_model(code, prog, staged)
+        write_case(out, "scalar_war", prog, staged, image, status)
+
+        # BACK-TO-BACK COMPARES
+        # The flags of each pair differ, so a jump on the first flag takes the other path.
+        prog = progs["ECDH_P256"]
+        for name, first, second in (("flag_pending_10", 1, 0), ("flag_pending_01", 0, 1)):
+            values = [*ordered(rng, first), *ordered(rng, second)]
+            staged = operands(values + [below_2p(rng) for _ in range(4)])
+            image, status = run_model(code, prog, staged)
+            write_case(out, name, prog, staged, image, status)
+
+        # REFUSALS IN ORDER OF STATUS PRIORITY
+        prog = progs["EC_KEYGEN_P384"]
+        for name, flags, want in (("status_invalid", (1, 1, 1), ENG_INVALID_INPUT),
+                                  ("status_rejected", (0, 1, 1), ENG_SIG_INVALID),
+                                  ("status_zero", (0, 0, 1), ENG_ZERO_RESULT),
+                                  ("status_ok", (0, 0, 0), ENG_OK)):
+            values = [value for flag in flags for value in ordered(rng, flag)]
+            staged = operands(values + [below_2p(rng)])
+            image, status = run_model(code, prog, staged)
+            if status != want:
+                raise SystemExit(f"{name} ended {status} in the model, expected {want}")
+            write_case(out, name, prog, staged, image, status)
+
+        # ABORT WHILE THE UNITS ARE CLEARED AND IN THE PADDING
+        prog = progs["ECDH_P256"]
+        staged = operands([below_2p(rng) for _ in range(8)])
+        write_case(out, "abort_in_scrub", prog, staged, None, ENG_ABORTED, abort_state=JOB_SCRUB)
+        write_case(out, "abort_in_drain", prog, staged, None, ENG_ABORTED, abort_state=JOB_DRAIN)
+
+        # BOTH CONTEXTS READY IN ONE CYCLE
+        for name, prog_name in (("pair_first", "EC_KEYGEN_P384"), ("pair_second", "ECDH_P256")):
+            prog = progs[prog_name]
+            staged = operands([below_2p(rng) for _ in range(8)])
+            image, status = run_model(code, prog, staged)
+            write_case(out, name, prog, staged, image, status, together=int(name == "pair_first"))
 
 
 if __name__ == "__main__":

@@ -82,8 +82,15 @@ module msl_seq_tb;
   endtask
 
   // WRITES AFTER AN ABORT
-  logic            after_abort = 1'b0;
-  int              late_writes = 0;
+  logic after_abort = 1'b0;
+  int   late_writes = 0;
+
+  // Job state the sequencer was in when it saw the abort
+  int   abort_seen_state = -1;
+
+  always @(posedge clk) begin
+    if (eng.abort) abort_seen_state <= int'(dut.u_seq.state);
+  end
 
   // The program's own end, before the padding to its fixed length
   logic            fetch_enable_q = 1'b0;
@@ -183,6 +190,8 @@ module msl_seq_tb;
     int          abort_after;
     int          reset_after;
     int          corrupt;
+    int          abort_state;      // abort once the sequencer reaches this job state
+    int          together;         // ready with the next case in the same cycle
     int unsigned stage_addr[$];
     logic [63:0] stage_value[$];
     logic [63:0] expect_image[$];
@@ -204,6 +213,8 @@ module msl_seq_tb;
     item.abort_after = 0;
     item.reset_after = 0;
     item.corrupt = 0;
+    item.abort_state = 0;
+    item.together = 0;
     item.stage_addr = {};
     item.stage_value = {};
     item.expect_image = {};
@@ -212,16 +223,18 @@ module msl_seq_tb;
     if (kind != "case") $fatal(1, "case file: expected a case line, found %s", kind);
     count = $fscanf(
         fd,
-        "%s %d %d %d %d %d %d",
+        "%s %d %d %d %d %d %d %d %d",
         item.name,
         item.op,
         item.size,
         item.status,
         item.abort_after,
         item.reset_after,
-        item.corrupt
+        item.corrupt,
+        item.abort_state,
+        item.together
     );
-    if (count != 7) $fatal(1, "case file: bad case line");
+    if (count != 9) $fatal(1, "case file: bad case line");
     forever begin
       count = $fscanf(fd, "%s", kind);
       if (count != 1) $fatal(1, "case file: ends inside case %s", item.name);
@@ -241,42 +254,122 @@ module msl_seq_tb;
     return 1;
   endfunction
 
-  task automatic run_case(input case_t item, input logic ctx);
-    longint unsigned started;
-    longint unsigned cycles;
+  task automatic stage_case(input case_t item, input logic ctx, output logic landed);
+    zeroize(ctx);
+    foreach (item.stage_addr[i]) stage_word(ctx, item.stage_addr[i], item.stage_value[i]);
+    eng.st_wr_valid <= 1'b0;
+    snapshot();
+    landed = 1'b1;
+    foreach (item.stage_addr[i]) begin
+      if (image[ctx][item.stage_addr[i]] !== item.stage_value[i]) begin
+        $display("TEST %s FAIL staged word %0d did not land", item.name, item.stage_addr[i]);
+        failures++;
+        landed = 1'b0;
+        return;
+      end
+    end
+    eng.ctx_op[ctx]   <= opcode_e'(item.op);
+    eng.ctx_size[ctx] <= size_e'(item.size);
+  endtask
+
+  // VERDICT OF ONE JOB
+  task automatic judge(input case_t item, input logic ctx, input logic finished,
+                       input logic finished_ctx, input eng_status_e finished_status,
+                       input longint unsigned started, input longint unsigned cycles,
+                       input longint unsigned work, input string order);
     int length;
     int mismatches;
     string reason;
+
+    snapshot();
+    if ($test$plusargs("dump")) begin
+      int dump;
+      dump = $fopen({item.name, ".img"}, "w");
+      foreach (image[ctx][addr]) $fdisplay(dump, "%0d %h", addr, image[ctx][addr]);
+      $fclose(dump);
+    end
+
+    reason = order;
+    length = program_length(item.op, item.size);
+    if (finished && item.expect_image.size() != 0) begin
+      mismatches = 0;
+      foreach (item.expect_image[addr]) begin
+        if (image[ctx][addr] !== item.expect_image[addr]) begin
+          if (mismatches < 8) begin
+            $display("  %s word %0d: got %h, expected %h", item.name, addr, image[ctx][addr],
+                     item.expect_image[addr]);
+          end
+          mismatches++;
+        end
+      end
+      if (mismatches != 0) reason = $sformatf("%0d context words differ", mismatches);
+    end
+    if (!finished) begin
+      reason = $sformatf("no done within %0d cycles", TIMEOUT);
+    end else if (finished_ctx != ctx) begin
+      reason = "done on the wrong context";
+    end else if (int'(finished_status) != item.status) begin
+      reason = $sformatf("status %0d, expected %0d", finished_status, item.status);
+    end else if (item.abort_after == 0 && item.abort_state == 0 && length >= 0 &&
+                 cycles != longint'(length)) begin
+      reason = $sformatf("took %0d cycles, program length is %0d", cycles, length);
+    end else if ((item.abort_after > 0 || item.abort_state > 0) && late_writes != 0) begin
+      reason = $sformatf("%0d unit writes after the abort", late_writes);
+    end else if (item.abort_state > 0 && abort_seen_state != item.abort_state) begin
+      reason = $sformatf("abort seen in job state %0d, expected %0d", abort_seen_state,
+                         item.abort_state);
+    end
+
+    // Constant time is judged on the program's own end, which the padding would hide
+    if (item.op == int'(OP_ECDSA_SIGN)) begin
+      sign_cycles.push_back(work - started);
+      if (cycles > sign_total) sign_total = cycles;
+    end
+    if (work > started) begin
+      $display("  %s: %0d cycles, program end at %0d", item.name, cycles, work - started);
+    end else begin
+      $display("  %s: %0d cycles", item.name, cycles);
+    end
+
+    if (trace_fd != 0) $fwrite(trace_fd, "C %s %0d\n", item.name, started);
+    if (reason == "") begin
+      $display("TEST %s PASS", item.name);
+    end else begin
+      $display("TEST %s FAIL %s", item.name, reason);
+      failures++;
+    end
+  endtask
+
+  task automatic run_case(input case_t item, input logic ctx);
+    longint unsigned started;
+    logic landed;
     logic finished;
     logic reset_seen;
     logic finished_ctx;
     eng_status_e finished_status;
 
-    zeroize(ctx);
-    foreach (item.stage_addr[i]) stage_word(ctx, item.stage_addr[i], item.stage_value[i]);
-    eng.st_wr_valid <= 1'b0;
-    snapshot();
-    foreach (item.stage_addr[i]) begin
-      if (image[ctx][item.stage_addr[i]] !== item.stage_value[i]) begin
-        $display("TEST %s FAIL staged word %0d did not land", item.name, item.stage_addr[i]);
-        failures++;
-        return;
-      end
-    end
-
-    eng.ctx_op[ctx] <= opcode_e'(item.op);
-    eng.ctx_size[ctx] <= size_e'(item.size);
+    stage_case(item, ctx, landed);
+    if (!landed) return;
     eng.ctx_ready[ctx] <= 1'b1;
     do @(posedge clk); while (!(eng.start && eng.start_ctx == ctx));
     eng.ctx_ready[ctx] <= 1'b0;
     started = cycle;
     late_writes = 0;
+    abort_seen_state = -1;
     reset_seen = 1'b0;
 
     fork
       begin
         if (item.abort_after > 0) begin
           repeat (item.abort_after) @(posedge clk);
+          eng.abort <= 1'b1;
+          @(posedge clk);
+          eng.abort <= 1'b0;
+        end
+      end
+      begin
+        if (item.abort_state > 0) begin
+          while (int'(dut.u_seq.state) != item.abort_state && !eng.done) @(posedge clk);
           eng.abort <= 1'b1;
           @(posedge clk);
           eng.abort <= 1'b0;
@@ -320,60 +413,52 @@ module msl_seq_tb;
     finished = eng.done;
     finished_ctx = eng.done_ctx;
     finished_status = eng.done_status;
-    cycles = cycle - started;
-    snapshot();
-    if ($test$plusargs("dump")) begin
-      int dump;
-      dump = $fopen({item.name, ".img"}, "w");
-      foreach (image[ctx][addr]) $fdisplay(dump, "%0d %h", addr, image[ctx][addr]);
-      $fclose(dump);
-    end
+    judge(item, ctx, finished, finished_ctx, finished_status, started, cycle - started, work_end,
+          "");
+  endtask
 
-    reason = "";
-    length = program_length(item.op, item.size);
-    if (finished && item.expect_image.size() != 0) begin
-      mismatches = 0;
-      foreach (item.expect_image[addr]) begin
-        if (image[ctx][addr] !== item.expect_image[addr]) begin
-          if (mismatches < 8) begin
-            $display("  %s word %0d: got %h, expected %h", item.name, addr, image[ctx][addr],
-                     item.expect_image[addr]);
-          end
-          mismatches++;
-        end
-      end
-      if (mismatches != 0) reason = $sformatf("%0d context words differ", mismatches);
-    end
-    if (!finished) begin
-      reason = $sformatf("no done within %0d cycles", TIMEOUT);
-    end else if (finished_ctx != ctx) begin
-      reason = "done on the wrong context";
-    end else if (int'(finished_status) != item.status) begin
-      reason = $sformatf("status %0d, expected %0d", finished_status, item.status);
-    end else if (item.abort_after == 0 && length >= 0 && cycles != longint'(length)) begin
-      reason = $sformatf("took %0d cycles, program length is %0d", cycles, length);
-    end else if (item.abort_after > 0 && late_writes != 0) begin
-      reason = $sformatf("%0d unit writes after the abort", late_writes);
-    end
+  // TWO CONTEXTS READY TOGETHER
+  // The first case is staged on ctx, which the engine did not run last, so it must start
+  // first. The second starts once the first is done.
+  task automatic run_pair(input case_t first, input case_t second, input logic ctx);
+    logic landed_first;
+    logic landed_second;
+    logic job_ctx[2];
+    logic finished[2];
+    logic finished_ctx[2];
+    eng_status_e finished_status[2];
+    longint unsigned started[2];
+    longint unsigned cycles[2];
+    longint unsigned work[2];
+    string order;
 
-    // Constant time is judged on the program's own end, which the padding would hide
-    if (item.op == int'(OP_ECDSA_SIGN)) begin
-      sign_cycles.push_back(work_end - started);
-      if (cycles > sign_total) sign_total = cycles;
+    stage_case(first, ctx, landed_first);
+    stage_case(second, ~ctx, landed_second);
+    if (!landed_first || !landed_second) return;
+    late_writes = 0;
+    eng.ctx_ready <= '1;
+    for (int job = 0; job < 2; job++) begin
+      started[job] = cycle;
+      do @(posedge clk); while (!eng.start && cycle - started[job] < TIMEOUT);
+      job_ctx[job] = eng.start_ctx;
+      eng.ctx_ready[eng.start_ctx] <= 1'b0;
+      started[job] = cycle;
+      while (!eng.done && cycle - started[job] < TIMEOUT) @(posedge clk);
+      finished[job] = eng.done;
+      finished_ctx[job] = eng.done_ctx;
+      finished_status[job] = eng.done_status;
+      cycles[job] = cycle - started[job];
+      work[job] = work_end;
     end
-    if (work_end > started) begin
-      $display("  %s: %0d cycles, program end at %0d", item.name, cycles, work_end - started);
-    end else begin
-      $display("  %s: %0d cycles", item.name, cycles);
-    end
+    eng.ctx_ready <= '0;
 
-    if (trace_fd != 0) $fwrite(trace_fd, "C %s %0d\n", item.name, started);
-    if (reason == "") begin
-      $display("TEST %s PASS", item.name);
-    end else begin
-      $display("TEST %s FAIL %s", item.name, reason);
-      failures++;
-    end
+    order = "";
+    if (job_ctx[0] != ctx || job_ctx[1] == ctx)
+      order = $sformatf("contexts started in the order %0d, %0d", job_ctx[0], job_ctx[1]);
+    judge(first, ctx, finished[0], finished_ctx[0], finished_status[0], started[0], cycles[0],
+          work[0], order);
+    judge(second, ~ctx, finished[1], finished_ctx[1], finished_status[1], started[1], cycles[1],
+          work[1], order);
   endtask
 
   initial begin
@@ -411,8 +496,14 @@ module msl_seq_tb;
     while (read_case(
         fd, item
     )) begin
-      run_case(item, ctx);
-      ctx = ~ctx;
+      if (item.together != 0) begin
+        case_t partner;
+        if (!read_case(fd, partner)) $fatal(1, "case file: %s has no partner", item.name);
+        run_pair(item, partner, ctx);
+      end else begin
+        run_case(item, ctx);
+        ctx = ~ctx;
+      end
     end
     $fclose(fd);
 
