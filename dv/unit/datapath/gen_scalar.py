@@ -227,6 +227,69 @@ def main():
     lines.append(f"READ 41 {old_word:x}")
     lines.append("END")
 
+    # A CLEAR OR A BLIND BEHIND A DIGIT HELD AT THE PORT
+    # Either waits until the digit is taken. The held digit is a nonzero one, so a clear that
+    # went ahead would show in it.
+    blinded = blind_only("clear_behind_held_digit", 8, 0)
+    lines.append("HOLD 1")
+    digits = booth_digits(blinded, word * 9 // 4 + 1)
+    index = next(i for i, d in enumerate(digits) if d != 0)
+    out.cmd(SC_DIGIT, reg=0, imm=index)
+    out.token(int(digits[index] < 0), abs(digits[index]), 0)
+    out.cmd(SC_CLEAR)
+    lines.append("SETTLE 8")
+    lines.append("HOLD 0")
+    lines.append("WAIT")
+    for i in range(0, word * 9 // 4, 3):
+        out.cmd(SC_NIBBLE, reg=0, imm=i)
+        out.token(0, 0, 0)
+    lines.append("WAIT")
+    lines.append("END")
+
+    blinded = blind_only("blind_behind_held_digit", 8, 1)
+    k = rng.getrandbits(word * 8)
+    m = rng.getrandbits(word * 8) | (1 << (word * 8 - 1))
+    r = rng.getrandbits(word)
+    lines.append(f"MEM 100 8 {k:x}")
+    lines.append(f"MEM 350 1 {r:x}")
+    lines.append(f"MEM 600 8 {m:x}")
+    lines.append("HOLD 1")
+    digit = booth_digits(blinded, word * 9 // 4 + 1)[5]
+    out.cmd(SC_DIGIT, reg=1, imm=5)
+    out.token(int(digit < 0), abs(digit), 0)
+    out.cmd(SC_BLIND, 100, 350, 600, 1, 8)
+    lines.append("SETTLE 8")
+    lines.append("HOLD 0")
+    lines.append("WAIT")
+    for i in range(0, word * 9 // 4):
+        out.cmd(SC_NIBBLE, reg=1, imm=i)
+        out.token(0, ((k + r * m) >> (4 * i)) & 15, 0)
+    lines.append("WAIT")
+    lines.append("END")
+
+    # WORD OPERATIONS BEHIND A BUSY RAM PORT
+    # The add/subtract port takes every bank for a while, first while the word is read and
+    # then while the result is stored, so the result must land after the port frees.
+    def busy_case(name, kind, cycles, settle):
+        src, dst = rng.randrange(500), 500 + rng.randrange(500)
+        x = rng.getrandbits(word) | 1
+        lines.append(f"CASE {name}")
+        lines.append(f"MEM {src} 1 {x:x}")
+        lines.append(f"MEM {dst} 1 {rng.getrandbits(word):x}")
+        if settle == 0:
+            lines.append(f"BUSY {kind} 1016 {cycles}")
+            out.cmd(SC_NINV, src, 0, dst)
+        else:
+            out.cmd(SC_NINV, src, 0, dst)
+            lines.append(f"SETTLE {settle}")
+            lines.append(f"BUSY {kind} 1016 {cycles}")
+        lines.append("WAIT")
+        lines.append(f"READ {dst} {(-pow(x, -1, 1 << word)) & mask:x}")
+        lines.append("END")
+
+    busy_case("ninv_read_behind_busy_port", "rd", 20, 0)
+    busy_case("ninv_store_behind_busy_port", "wr", 3 * word, 4)
+
     Path(args.out).write_text("\n".join(lines) + "\nDONE\n")
 
 

@@ -77,13 +77,27 @@ module tb_scalar;
       .idle (idle)
   );
 
-  assign as_port.rd_req  = 1'b0;
-  assign as_port.rd_addr = '0;
-  assign as_port.rd_mask = '0;
-  assign as_port.wr_req  = 1'b0;
-  assign as_port.wr_addr = '0;
-  assign as_port.wr_mask = '0;
-  assign as_port.wr_data = '0;
+  // BUSY PORT
+  // The add/subtract port, which ranks above the scalar unit's, takes every bank for a number
+  // of cycles, reading or writing zeros at one row, while the case runs on.
+  longint unsigned busy_end;
+
+  task automatic hold_port(input logic write, input int unsigned addr, input int unsigned cycles);
+    @(negedge clk);
+    if (write) begin
+      as_port.wr_req  = 1'b1;
+      as_port.wr_addr = ctx_addr_t'(addr);
+      as_port.wr_mask = '1;
+    end else begin
+      as_port.rd_req  = 1'b1;
+      as_port.rd_addr = ctx_addr_t'(addr);
+      as_port.rd_mask = '1;
+    end
+    repeat (cycles) @(negedge clk);
+    as_port.rd_req = 1'b0;
+    as_port.wr_req = 1'b0;
+    busy_end = cycle;
+  endtask
 
   // TOKEN CONSUMER
   // Tokens are taken on a random pattern so that held tokens are seen too
@@ -245,6 +259,13 @@ module tb_scalar;
     mul_port.wr_addr = '0;
     mul_port.wr_mask = '0;
     mul_port.wr_data = '0;
+    as_port.rd_req = 1'b0;
+    as_port.rd_addr = '0;
+    as_port.rd_mask = '0;
+    as_port.wr_req = 1'b0;
+    as_port.wr_addr = '0;
+    as_port.wr_mask = '0;
+    as_port.wr_data = '0;
     sc_cmd.valid = 1'b0;
     sc_cmd.cmd = '0;
     if (!$value$plusargs("cases=%s", path)) begin
@@ -274,6 +295,7 @@ module tb_scalar;
       rel_total = 0;
       wb_total = 0;
       token_errors = 0;
+      busy_end = 0;
       forever begin
         code = $fscanf(fd, "%s", keyword);
         if (code != 1) begin
@@ -315,8 +337,19 @@ module tb_scalar;
             t.bit_value = 1'(f[2]);
             expected_tokens.push_back(t);
           end
+          "BUSY": begin
+            string kind;
+            code = $fscanf(fd, "%s %d %d", kind, f[0], f[1]);
+            busy_end = '1;
+            fork
+              hold_port(kind == "wr", f[0], f[1]);
+            join_none
+          end
           "WAIT": begin
             wait_idle();
+            if (busy_end != 0 && wb_cycle <= busy_end)
+              fail($sformatf(
+                   "write-back at cycle %0d, the busy port freed at %0d", wb_cycle, busy_end));
             if (measure != 0) begin
               $display("MEASURE %s %s_latency_cycles %0d", case_name, measure_name,
                        wb_cycle - accept_cycle);
