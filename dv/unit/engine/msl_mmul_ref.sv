@@ -3,7 +3,12 @@ module msl_mmul
   import msl_pkg::*;
 #(
     parameter int unsigned WORD_BITS = 64,
-    parameter int unsigned LANES = 8
+    parameter int unsigned LANES = 8,
+    // Slot sizes of msl_mmul, which the model does not need
+    parameter int unsigned SMALL_SLOTS = 12,
+    parameter int unsigned LARGE_SLOTS = 2,
+    parameter int unsigned SMALL_WORDS = 16,
+    parameter int unsigned MAX_WORDS = 64
 ) (
     input logic clk,
     input logic rst_n,
