@@ -135,14 +135,19 @@ module msl_dispatch_chk
   no_job_before_scrub :
   assert property (@(posedge clk) disable iff (!rst_n) !scrub_done |-> !job_ready);
 
-  // An end is withdrawn only when a function reset drops its job
+  // An end is withdrawn only when a function reset drops its job. Every unit
+  // drops the work of a set in the set's first cycle, so that is allowed too.
+  logic end_dropped;
+
+  assign end_dropped = fn_valid && in_set[live_func[end_tag]];
+
   end_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      end_valid && !end_ready && !fn_valid |=> end_valid && $stable(
+      end_valid && !end_ready |=> end_valid ? $stable(
       end_tag
   ) && $stable(
       end_status
-  ));
+  ) : end_dropped);
 
   read_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
