@@ -174,6 +174,7 @@ module tb_dispatch #(
   logic   wr_stall = 1'b0;
   logic   steady = 1'b0;  // every ready held high, for cycle counts
   logic   end_open = 1'b1;
+  logic   end_hold = 1'b0;  // end_ready held low by a case
   logic   entropy_up = 1'b0;
   longint entropy_seen = 0;
 
@@ -440,7 +441,7 @@ module tb_dispatch #(
   logic [NUM_SLOTS-1:0] end_slot_valid[16];  // slot state when the end was taken
   int ends_total = 0;
 
-  assign job.end_ready = end_open;
+  assign job.end_ready = end_open && !end_hold;
 
   always @(posedge clk) begin
     if (rst_n && job.end_valid && job.end_ready) begin
@@ -865,5 +866,6 @@ module tb_dispatch #(
   `include "tb_dispatch_errors.svh"
   `include "tb_keystore_cases.svh"
   `include "tb_dispatch_meets.svh"
+  `include "tb_dispatch_meets_end.svh"
 
 endmodule

@@ -1482,8 +1482,8 @@
   // Every case runs in its own process, started by its index. Verilator
   // inlines a task into its caller, so one process calling every case would
   // compile as one very large function.
-  localparam int unsigned DISPATCH_CASES = 23;
-  localparam string CASE_NAMES[32] = '{
+  localparam int unsigned DISPATCH_CASES = 24;
+  localparam string CASE_NAMES[33] = '{
       "decode_order",
       "key_load",
       "early_end",
@@ -1507,6 +1507,7 @@
       "write_error_early",
       "public_modulus",
       "reset_meets_decode",
+      "reset_meets_end",
       "key_load_races",
       "zeroize_copy",
       "zeroize_time",
