@@ -43,11 +43,12 @@ dispatch-bench:
 test-dispatch: dispatch-bench
 	@scripts/run_test.sh $@ $(DISPATCH_TB) +group=dispatch $(DISPATCH_PLUSARGS) $(call coverage_file,$@)
 
-# The same bench on a one-engine dispatcher
+# The same bench on a one-engine dispatcher, whose program table also lists
+# EC_KEYGEN on P-384
 DISPATCH_ONE_TB := $(DISPATCH_BUILD)/obj_one/Vtb_dispatch
 
 $(DISPATCH_ONE_TB): $(DISPATCH_SOURCES) rtl/host/dispatch.f rtl/host/dispatch_chk.f
-	$(VERILATOR) $(DISPATCH_VFLAGS) -Idv/unit/dispatch -GNUM_ENGINES=1 \
+	$(VERILATOR) $(DISPATCH_VFLAGS) -Idv/unit/dispatch -GNUM_ENGINES=1 +define+TB_KEYGEN_P384 \
 	  --top-module tb_dispatch -Mdir $(DISPATCH_BUILD)/obj_one -o Vtb_dispatch rtl/lint/verilator.vlt \
 	  -f dv/unit/dispatch/tb_dispatch.f -f rtl/lib/lib_chk.f -f rtl/host/dispatch.f -f rtl/host/dispatch_chk.f \
 	  dv/unit/dispatch/tb_engine_model.sv dv/unit/dispatch/tb_dispatch.sv

@@ -705,7 +705,7 @@ module tb_dispatch #(
   // Pairs of the bench program table that the dispatcher stages
   function automatic logic ref_supported(input logic [7:0] op, input logic [7:0] size);
     /*verilator no_inline_task*/
-    if (op == 8'h03 && size == 8'h01) return 1'b0;  // left out of the bench program table
+    if (op == 8'h03 && size == 8'h01) return msl_ucode_pkg::KEYGEN_P384_LISTED;
     return 1'b1;
   endfunction
 

@@ -1059,7 +1059,7 @@
       load_key(job_t'(tag++), sizes[z], slot_t'(10 + z), slot_key, 64'h2, STS_SUCCESS);
       /*verilator unroll_disable*/
       for (int o = 0; o < 4; o++) begin
-        if (ops[o] == OP_KEYGEN && sizes[z] == 8'h01) continue;
+        if (!ref_supported(ops[o], sizes[z])) continue;
         // Inline key first, then the slot key, from one call site
         /*verilator unroll_disable*/
         for (int in_slot = 0; in_slot < 2; in_slot++) begin
@@ -1157,7 +1157,7 @@
       add_range(OP_SIGN, size, 1, n, STS_INVALID_INPUT, $sformatf("size %0d sign d = n", z));
       add_range(OP_DH, size, 2, n, STS_INVALID_INPUT, $sformatf("size %0d ECDH d = n", z));
       add_range(OP_DH, size, 2, '0, STS_INVALID_INPUT, $sformatf("size %0d ECDH d = 0", z));
-      if (size != 8'h01) begin
+      if (ref_supported(OP_KEYGEN, size)) begin
         add_range(OP_KEYGEN, size, 0, n, STS_INVALID_INPUT, $sformatf("size %0d keygen d = n", z));
         add_range(OP_KEYGEN, size, 0, n - 1, STS_SUCCESS, $sformatf("size %0d keygen d = n - 1", z));
       end
@@ -1473,7 +1473,8 @@
       int engine;
       d = job_desc(OP_KEYGEN, 8'h01, 1'b0, '0, OPERAND_BASE, RESULT_BASE);
       run_job(1, 1, d, st, engine);
-      expect_status(st, STS_NOT_SUPPORTED, "pair missing from the program table");
+      if (ref_supported(OP_KEYGEN, 8'h01)) check(st != STS_NOT_SUPPORTED, "listed pair refused NOT_SUPPORTED");
+      else expect_status(st, STS_NOT_SUPPORTED, "pair missing from the program table");
     end
     end_case("dispatch_rsa");
   endtask

@@ -12,10 +12,16 @@ package msl_ucode_pkg;
     logic [REMAINING_BITS-1:0] length;
   } uc_prog_t;
 
-  // Every pair of the specification except EC_KEYGEN on P-384, which stays
-  // out to check NOT_SUPPORTED. ECDSA_SIGN on P-256 keeps the length of the
-  // real program, which the context choice cases depend on.
-  localparam int unsigned NUM_PROGRAMS = 25;
+  // Every pair of the specification, but the four-engine build leaves out
+  // EC_KEYGEN on P-384 to check NOT_SUPPORTED. The one-engine build defines
+  // TB_KEYGEN_P384 and runs that pair to SUCCESS. ECDSA_SIGN on P-256 keeps
+  // the length of the real program, which the context choice cases depend on.
+`ifdef TB_KEYGEN_P384
+  localparam bit KEYGEN_P384_LISTED = 1'b1;
+`else
+  localparam bit KEYGEN_P384_LISTED = 1'b0;
+`endif
+  localparam int unsigned NUM_PROGRAMS = KEYGEN_P384_LISTED ? 26 : 25;
 
   localparam uc_prog_t UCODE_PROGRAMS[NUM_PROGRAMS] = '{
       '{OP_ECDSA_SIGN, SZ_P256, pc_t'(0), 50000},
@@ -25,6 +31,9 @@ package msl_ucode_pkg;
       '{OP_ECDSA_VERIFY, SZ_P384, pc_t'(0), 140000},
       '{OP_ECDSA_VERIFY, SZ_P521, pc_t'(0), 250000},
       '{OP_EC_KEYGEN, SZ_P256, pc_t'(0), 45000},
+`ifdef TB_KEYGEN_P384
+      '{OP_EC_KEYGEN, SZ_P384, pc_t'(0), 80000},
+`endif
       '{OP_EC_KEYGEN, SZ_P521, pc_t'(0), 150000},
       '{OP_ECDH, SZ_P256, pc_t'(0), 80000},
       '{OP_ECDH, SZ_P384, pc_t'(0), 150000},
