@@ -863,6 +863,7 @@ module tb_dispatch #(
   `include "tb_dispatch_rsa_load.svh"
   `include "tb_dispatch_sets.svh"
   `include "tb_dispatch_errors.svh"
+  `include "tb_dispatch_cover.svh"
   `include "tb_keystore_cases.svh"
   `include "tb_dispatch_meets.svh"
 

@@ -1541,6 +1541,7 @@
       case_turn = k;
       wait (case_turn == -1);
     end
+    run_cover_cases(group, only);
     $finish;
   end
 

@@ -269,6 +269,83 @@
     end_case("keystore_request_at_sweep_end");
   endtask
 
+  // COPY BESIDE A COMMIT AND A SWEEP
+  // A whole-slot copy on the solo store is held by the commit of a load into
+  // another slot and by the sweep of a slot that an FLR clears. Every row must
+  // still come once, in order, with the copied slot's words.
+  task automatic case_copy_stalls();
+    slot_t swept;
+    slot_t copied;
+    slot_t loaded;
+    logic ok;
+    logic [15:0] gen;
+    logic [255:0] value;
+    logic [63:0] words[SLOT_WORDS];
+    int commit_stalls;
+    int sweep_stalls;
+    logic copied_all;
+    longint start;
+    begin_case();
+    reset_all();
+    @(negedge clk);
+    swept  = u_keystore_solo.sweep_slot;
+    copied = swept + slot_t'(4);
+    loaded = swept + slot_t'(8);
+    value  = {E_VALUE[255:8], 8'h5C};
+    solo_load(copied, 64'h2, D_VALUE);
+    solo_load(swept, 64'h8, E_VALUE);
+    solo_reserve(loaded, SZ_P256, 64'h2, ok, gen);
+    check(ok, "load into the third slot not reserved");
+    /*verilator unroll_disable*/
+    for (int w = 3; w > 0; w--) solo_beat(loaded, gen, w, value[64*w+:64], 1'b0, 1'b0);
+    /*verilator unroll_disable*/
+    for (int w = 0; w < SLOT_WORDS; w++) words[w] = (w < 4) ? D_VALUE[64*w+:64] : '0;
+
+    commit_stalls = 0;
+    sweep_stalls = 0;
+    copied_all = 1'b0;
+    fork
+      begin
+        solo_expect_slot(copied, 1, SZ_P256, words, "keystore_copy_stalls");
+        copied_all = 1'b1;
+      end
+      begin
+        // The FLR goes first, because its sweep starts a few cycles later
+        start = cycle;
+        while (u_keystore_solo.cp_state.name() != "CP_READ" && cycle - start < 200) @(negedge clk);
+        solo_fn.valid = 1'b1;
+        solo_fn.funcs = NUM_FUNCS'(1) << 3;
+        solo_fn.flr = NUM_FUNCS'(1) << 3;
+        solo_fn.all = 1'b0;
+        solo_beat(loaded, gen, 0, value[63:0], 1'b1, 1'b0);
+        solo_expect_done(1'b0, "commit beside the copy");
+        while (!solo_fn.ack && cycle - start < 2000) @(negedge clk);
+        check(solo_fn.ack, "no ack of the FLR beside the copy");
+        @(negedge clk);
+        solo_fn.valid = 1'b0;
+        solo_fn.funcs = '0;
+        solo_fn.flr = '0;
+      end
+      begin
+        while (!copied_all) begin
+          @(posedge clk);
+          if (u_keystore_solo.cp_state.name() == "CP_READ" && u_keystore_solo.sweep_write) sweep_stalls++;
+          if (u_keystore_solo.cp_state.name() == "CP_READ" && u_keystore_solo.load_write) commit_stalls++;
+        end
+      end
+    join
+    solo_gen_own = 1'b0;
+    check(sweep_stalls > 0, "copy never held by the sweep");
+    check(commit_stalls > 0, "copy never held by the commit");
+    $display("MEASURE keystore_copy_stall_cycles %0d by the sweep, %0d by the commit", sweep_stalls, commit_stalls);
+    check(!solo_key.slot_valid[swept], "slot of the reset function still valid");
+    /*verilator unroll_disable*/
+    for (int w = 0; w < SLOT_WORDS; w++) words[w] = (w < 4) ? value[64*w+:64] : '0;
+    check(solo_key.slot_valid[loaded], "slot loaded beside the copy not valid");
+    solo_expect_slot(loaded, 1, SZ_P256, words, "keystore_copy_stalls, loaded slot");
+    end_case("keystore_copy_stalls");
+  endtask
+
   function automatic int case_index(input string name);
     foreach (CASE_NAMES[k]) if (CASE_NAMES[k] == name) return k;
     return -1;
