@@ -2,7 +2,7 @@
   // Each case steers a tamper, a function reset, a zeroize command or a held
   // ready to one cycle of one unit, found by its state at the falling edge.
   // The cases run after the case runner's own list, in their group.
-  localparam int unsigned COVER_CASES = 8;
+  localparam int unsigned COVER_CASES = 10;
   localparam string COVER_NAMES[COVER_CASES] = '{
       "stage_stops",
       "copy_stops",
@@ -11,9 +11,13 @@
       "unload_wait",
       "queue_full",
       "decode_tamper",
+      "tamper_before_push",
+      "tamper_in_reserve",
       "copy_stalls"
   };
   localparam string COVER_GROUPS[COVER_CASES] = '{
+      "dispatch",
+      "dispatch",
       "dispatch",
       "dispatch",
       "dispatch",
@@ -622,6 +626,88 @@
     end_case("dispatch_decode_tamper");
   endtask
 
+  // TAMPER BEFORE THE PUSH
+  // Tamper rises while an inline-key sign is in the decide cycle, and in a
+  // second round while a sign waits for room in a full queue. Both jobs are
+  // in flight, so they must end TAMPER.
+  task automatic case_tamper_before_push();
+    int starts;
+    logic timed_out;
+    longint start;
+    begin_case();
+    reset_all();
+    cover_operands();
+    starts = engine_starts();
+    end_count[1] = 0;
+    submit(1, 1, sign_desc(OPERAND_BASE, RESULT_BASE, 1'b0, 0));
+    at_decode("D_DECIDE", "tamper at decide");
+    tamper = 1'b1;
+    expect_tamper_end(1, starts, wr_requests, "tamper at decide");
+
+    fill_queue_behind_stall("tamper at a full queue");
+    fork
+      begin
+        submit(1, 6, sign_desc(OPERAND_BASE, RESULT_BASE + 64, 1'b0, 0));
+        submit(2, 6, sign_desc(OPERAND_BASE, RESULT_BASE + 128, 1'b0, 0));
+      end
+    join_none
+    start = cycle;
+    while (!(u_dispatch.dec_push_valid && !u_dispatch.dec_push_ready && u_dispatch.u_decode.tag == 2) &&
+           cycle - start < 2000) begin
+      @(negedge clk);
+    end
+    check(u_dispatch.dec_push_valid && !u_dispatch.dec_push_ready, "tamper at a full queue: no job held");
+    tamper = 1'b1;
+    /*verilator unroll_disable*/
+    for (int j = 0; j < 3; j++) begin
+      wait_end(job_t'(j), timed_out);
+      check(!timed_out, $sformatf("tamper at a full queue: job %0d never ended", j));
+      expect_status(end_status_of[j], STS_TAMPER, $sformatf("tamper at a full queue: job %0d", j));
+    end
+    wait (offers_done == offers_asked);
+    rd_hold_id = -1;
+    expect_contexts_clear("tamper at a full queue");
+    @(negedge clk);
+    tamper = 1'b0;
+    end_case("dispatch_tamper_before_push");
+  endtask
+
+  // A KEY_LOAD waits to reserve a slot still being zeroized. Tamper rises and
+  // falls before the sweep reaches the slot. The job was in flight, so it
+  // must end TAMPER and leave the slot empty.
+  task automatic case_tamper_in_reserve();
+    slot_t slot;
+    logic timed_out;
+    int waited;
+    begin_case();
+    reset_all();
+    put_field(OPERAND_BASE + 32, D_VALUE);
+    @(negedge clk);
+    slot = u_keystore.sweep_slot - slot_t'(1);
+    zeroize_pulse(slot);
+    end_count[1] = 0;
+    submit(1, 0, load_desc(OPERAND_BASE + 32, slot, 64'h2));
+    at_decode("D_RESERVE", "tamper in the reservation wait");
+    waited = 0;
+    /*verilator unroll_disable*/
+    for (int n = 0; n < 4; n++) begin
+      @(negedge clk);
+      if (u_dispatch.u_decode.state.name() == "D_RESERVE") waited++;
+    end
+    check(waited == 4, "tamper in the reservation wait: reservation not held by the sweep");
+    tamper = 1'b1;
+    wait_cycles(2);
+    @(negedge clk);
+    tamper = 1'b0;
+    wait_end(1, timed_out);
+    check(!timed_out, "tamper in the reservation wait: load never ended");
+    expect_status(end_status_of[1], STS_TAMPER, "tamper in the reservation wait");
+    wait_cycles(20);
+    check(!key.slot_valid[slot] && !key.slot_loading[slot], $sformatf(
+          "tamper in the reservation wait: slot %0d not empty", slot));
+    end_case("dispatch_tamper_in_reserve");
+  endtask
+
   // LAUNCHERS
   initial begin
     int turn;
@@ -676,6 +762,22 @@
     turn = cover_index("decode_tamper");
     wait (cover_turn == turn);
     case_decode_tamper();
+    cover_turn = -1;
+  end
+
+  initial begin
+    int turn;
+    turn = cover_index("tamper_before_push");
+    wait (cover_turn == turn);
+    case_tamper_before_push();
+    cover_turn = -1;
+  end
+
+  initial begin
+    int turn;
+    turn = cover_index("tamper_in_reserve");
+    wait (cover_turn == turn);
+    case_tamper_in_reserve();
     cover_turn = -1;
   end
 
