@@ -55,16 +55,18 @@
     check(u_dispatch.u_stage.state.name() == name, $sformatf("%s: stager never in %s", what, name));
   endtask
 
-  // Request side of field number field
+  // The read request of one input field, in the named request state
   task automatic at_request(input string name, input int field, input string what);
     longint start;
+    logic found;
     start = cycle;
-    while (!(u_dispatch.u_stage.state.name() == "S_READ" && u_dispatch.u_stage.q_state.name() == name &&
-             int'(u_dispatch.u_stage.q_field) == field) && cycle - start < 5000) begin
-      @(negedge clk);
+    found = 1'b0;
+    while (!found && cycle - start < 5000) begin
+      found = (u_dispatch.u_stage.state.name() == "S_READ") && (u_dispatch.u_stage.q_state.name() == name)
+          && (int'(u_dispatch.u_stage.q_field) == field);
+      if (!found) @(negedge clk);
     end
-    check(u_dispatch.u_stage.q_state.name() == name, $sformatf("%s: field %0d request never in %s", what, field,
-                                                               name));
+    check(found, $sformatf("%s: field %0d request never in %s", what, field, name));
   endtask
 
   task automatic at_decode(input string name, input string what);
