@@ -77,6 +77,12 @@ class msl_tb_tests extends msl_tb_env;
       "rsa_public_modulus": t_rsa_public_modulus();
       "tamper_sweep": t_tamper_sweep();
       "flr_sets_behind": t_flr_sets_behind();
+      "meet_doorbell_fetch": t_meet_doorbell_fetch();
+      "meet_flr_cpl": t_meet_flr_cpl();
+      "meet_tamper_desc_error": t_meet_tamper_desc_error();
+      "meet_cfg_busy": t_meet_cfg_busy();
+      "meet_pf_flr_disable": t_meet_pf_flr_disable();
+      "reset_doorbell_early": t_reset_doorbell_early();
       default: msl_tb_report::error($sformatf("unknown test '%s'", test_name));
     endcase
   endtask
@@ -258,4 +264,5 @@ class msl_tb_tests extends msl_tb_env;
   `include "msl_tb_tests_fault.svh"
   `include "msl_tb_tests_meets.svh"
   `include "msl_tb_tests_ports.svh"
+  `include "msl_tb_tests_meets_more.svh"
 endclass
