@@ -83,6 +83,8 @@ class msl_tb_tests extends msl_tb_env;
       "meet_cfg_busy": t_meet_cfg_busy();
       "meet_pf_flr_disable": t_meet_pf_flr_disable();
       "reset_doorbell_early": t_reset_doorbell_early();
+      "meet_zeroize_slot_job": t_meet_zeroize_slot_job();
+      "meet_flr_key_load": t_meet_flr_key_load();
       default: msl_tb_report::error($sformatf("unknown test '%s'", test_name));
     endcase
   endtask

@@ -1,7 +1,7 @@
 // MORE REQUESTS THAT MEET
-// Memory latencies are fixed in these tests, so a calibration round gives
-// the cycle of an event that the ports do not show, and the next rounds aim
-// a request at it one cycle at a time.
+// Most of these tests fix the memory latencies, so the cycles of a job
+// repeat from round to round and a request can be aimed at a given cycle of
+// it. Where the event is not seen at the ports, a calibration round finds it.
 function void set_fixed_latency();
   mem.rd_lat_min = 4;
   mem.rd_lat_max = 4;
@@ -18,7 +18,7 @@ function msl_tb_burst completion_write(msl_tb_job job);
   return logged_burst(1, 4'd0, job.cpl_aw_cycle);
 endfunction
 
-task wait_until_ready_sent(msl_tb_axil_req req);
+task wait_access_done(msl_tb_axil_req req);
   while (!req.done) cycles(1);
   if (req.aborted) msl_tb_report::error($sformatf("access to %h aborted", req.addr));
 endtask
@@ -39,8 +39,8 @@ typedef struct {
   longint retire[3];  // completion write response
 } doorbell_times_t;
 
-// Two jobs rung with one doorbell. With aim set, a third job is rung by a
-// doorbell whose response comes offset cycles after the aim.
+// Two jobs rung with one doorbell. With third set, a third job is rung by a
+// doorbell answered aim_after cycles after the first one.
 task doorbell_round(bit third, longint aim_after, ref doorbell_times_t times, output bit aimed);
   msl_tb_job jobs[$];
   msl_tb_axil_req first;
@@ -52,7 +52,7 @@ task doorbell_round(bit third, longint aim_after, ref doorbell_times_t times, ou
   end
   first = doorbell_req(DOORBELL_QUEUE);
   axil.push(first);
-  wait_until_ready_sent(first);
+  wait_access_done(first);
   times.first_response = first.resp_cycle;
   times.response = first.resp_cycle;
 
@@ -179,7 +179,7 @@ task flr_cpl_round(bit with_tamper, longint flr_after, string what, ref msl_tb_j
   hold_register_port();
   doorbell = doorbell_req(CPL_VF);
   axil.push(doorbell);
-  wait_until_ready_sent(doorbell);
+  wait_access_done(doorbell);
   response = doorbell.resp_cycle;
   if (flr_after < 0) return;
   if (cycle >= response + flr_after - 1) aimed = 0;
@@ -567,7 +567,7 @@ task t_meet_cfg_busy();
   do begin
     msl_tb_axil_req poll = read_req(qreg_addr(BUSY_FUNC, BUSY_QUEUE, REG_STATUS));
     axil.push(poll);
-    wait_until_ready_sent(poll);
+    wait_access_done(poll);
     polls.push_back(poll);
   end while (!polls[polls.size()-1].rdata[ST_IDLE] && cycle - wait_start < 2000);
   release_register_port();
@@ -640,7 +640,7 @@ task t_meet_pf_flr_disable();
   reqs.push_back(read_req(reg_addr(0, REG_FUNC_CAP + 4 * PF_MEET_H)));
   reqs.push_back(write_req(reg_addr(0, REG_FUNC_CAP + 4 * PF_MEET_H), 32'd3));
   foreach (reqs[i]) axil.push(reqs[i]);
-  wait_until_ready_sent(reqs[reqs.size()-1]);
+  wait_access_done(reqs[reqs.size()-1]);
   if (!ep.flr_pending[0])
     msl_tb_report::error($sformatf("%s: the set ended before the pages were accessed", what));
   foreach (reqs[i])
@@ -760,7 +760,7 @@ task t_reset_doorbell_early();
     add_control(jobs, EARLY_QUEUE, 2);
     st.tail_acked = 2;
     foreach (jobs[i]) jobs[i].doorbell_cycle = cycle;
-    wait_until_ready_sent(reqs[reqs.size()-1]);
+    wait_access_done(reqs[reqs.size()-1]);
     foreach (reqs[i])
     if (reqs[i].aborted) msl_tb_report::error($sformatf("%s: setup access %0d aborted", what, i));
 
@@ -768,7 +768,7 @@ task t_reset_doorbell_early();
     do begin
       poll = read_req(reg_addr(f, REG_BLOCK_STATUS));
       axil.push(poll);
-      wait_until_ready_sent(poll);
+      wait_access_done(poll);
       if (!poll.rdata[0]) not_ready = poll.accept_cycle;
     end while (!poll.rdata[0] && cycle - release_cycle < 4000);
     ready_at = int'(poll.accept_cycle - release_cycle);
@@ -799,5 +799,275 @@ task t_reset_doorbell_early();
                            not_ready
                            ));
   end
+  drain();
+endtask
+
+// ZEROIZE OF A SLOT AND A JOB THAT CHECKED IT
+// A P-256 sign on slot ZEROIZE_SLOT is rung, and a ZEROIZE_SLOT command for
+// the slot is answered k cycles after the doorbell, for k from the first
+// cycle the register port allows in steps of +ZEROIZE_STEP. The sign's
+// operand read is held ZEROIZE_READ_DELAY cycles, so the key copy may wait.
+// A zeroize before decode ends the job KEY_ACCESS, one after decode and before
+// the end of the copy KEY_REVOKED, and a later one leaves the job running.
+// The first job that runs on is let finish, and its signature must verify
+// with the key it was loaded with. Later ones are ended by tamper, and the
+// sweep stops ZEROIZE_PAST offsets after the first.
+localparam int ZEROIZE_QUEUE = 4;
+localparam int ZEROIZE_SLOT = 6;
+localparam int ZEROIZE_READ_DELAY = 40;
+localparam int ZEROIZE_TAMPER_AT = 600;
+localparam int ZEROIZE_LAST = 300;
+localparam int ZEROIZE_PAST = 3;
+
+function int zeroize_rank(bit [7:0] status);
+  case (status)
+    8'h05:   return 0;
+    8'h0D:   return 1;
+    default: return 2;
+  endcase
+endfunction
+
+task t_meet_zeroize_slot_job();
+  int step = 3;
+  int past = 0;
+  int ran_on = 0;
+  int counts[3];
+  int rank_before = 0;
+  int first_offset = -1;
+  string outcomes = "";
+  max_cycles = 600_000;
+  void'($value$plusargs("ZEROIZE_STEP=%d", step));
+  set_fixed_latency();
+  sb.nonce_search = 1;
+  start();
+  host.setup_queue(ZEROIZE_QUEUE, 0, 3, 1, 1, 8);
+  mem.add_slow(buffers_of(0), buffers_of(0) + 64'h4000_0000, ZEROIZE_READ_DELAY);
+
+  // the first offset the register port allows after a write response
+  begin
+    msl_tb_axil_req probe = write_req(reg_addr(0, REG_FUNC_CAP + 4 * 63), 32'd16);
+    wait_register_port_idle();
+    axil.push(probe);
+    wait_access_done(probe);
+    first_offset = int'(probe.resp_cycle - probe.start_cycle) + 2;
+  end
+
+  for (
+      int offset = first_offset; past < ZEROIZE_PAST && offset <= ZEROIZE_LAST; offset += step
+  ) begin
+    string what;
+    msl_tb_job job;
+    msl_tb_job jobs[$];
+    msl_tb_axil_req doorbell;
+    msl_tb_axil_req reqs[$];
+    longint start_at;
+    bit [7:0] outcome;
+    bit raised;
+    int taken;
+
+    key_load(ZEROIZE_QUEUE, ZEROIZE_SLOT, random_key(), 64'h1, 8'h00);
+    job = sign_job(ZEROIZE_QUEUE, 0, rng.wide256(), ZEROIZE_SLOT);
+    job.allowed.delete();
+    job.allowed.push_back(8'h05);
+    job.allowed.push_back(8'h0D);
+    job.allowed.push_back(8'h00);
+    job.allowed.push_back(8'h0E);
+    jobs.push_back(job);
+
+    // the doorbell, then the zeroize aimed offset cycles after its response
+    hold_register_port();
+    host.put_desc(ZEROIZE_QUEUE, job);
+    doorbell = doorbell_req(ZEROIZE_QUEUE);
+    axil.push(doorbell);
+    wait_access_done(doorbell);
+    start_at = doorbell.resp_cycle + longint'(offset) - (doorbell.resp_cycle - doorbell.start_cycle);
+    if (start_at <= cycle + 1)
+      msl_tb_report::error($sformatf("zeroize %0d cycles after the doorbell cannot be sent", offset
+                           ));
+    what = $sformatf("zeroize answered %0d cycles after the doorbell", offset);
+    while (cycle < start_at - 1) cycles(1);
+    reqs.push_back(write_req(reg_addr(0, REG_KEY_CMD), 32'h100 | ZEROIZE_SLOT));
+    send_from(reqs, start_at, what);
+    model.zeroize(ZEROIZE_SLOT);
+    if (reqs[0].resp_cycle != doorbell.resp_cycle + longint'(offset))
+      msl_tb_report::error($sformatf(
+                           "%s: the zeroize was answered in cycle %0d, not %0d",
+                           what,
+                           reqs[0].resp_cycle,
+                           doorbell.resp_cycle + longint'(offset)
+                           ));
+    release_register_port();
+
+    // a job still running is let finish once, then ended by tamper
+    while (!job.done && cycle < doorbell.resp_cycle + ZEROIZE_TAMPER_AT) cycles(1);
+    raised = 0;
+    if (!job.done && ran_on > 0) begin
+      raised = 1;
+      ep.tamper = 1;
+      model.tamper = 1;
+    end
+    host.wait_jobs(jobs, 200_000, what);
+    if (ep.tamper) begin
+      for (int s = 0; s < 32; s++) model.zeroize(s);
+      wait_key_idle(taken);
+      ep.tamper = 0;
+      model.tamper = 0;
+      cycles(2);
+    end
+    outcome = job.status;
+    if (job.done && zeroize_rank(outcome) == 2) begin
+      past++;
+      if (outcome == 8'h00) ran_on++;
+    end
+    if (job.done && zeroize_rank(outcome) < 2) check_untouched(job, what);
+    if (job.done && outcome == 8'h0E && !raised)
+      msl_tb_report::error($sformatf("%s: TAMPER with no tamper raised", what));
+    wait_key_idle(taken);
+    expect_slot(ZEROIZE_SLOT, 16'h0, $sformatf("%s: slot after the zeroize", what));
+
+    // outcomes move from KEY_ACCESS over KEY_REVOKED to running on
+    if (job.done) begin
+      int rank = zeroize_rank(outcome);
+      counts[rank]++;
+      outcomes = {outcomes, $sformatf(" %0d:%s", offset, status_name(outcome))};
+      if (rank < rank_before)
+        msl_tb_report::error($sformatf(
+                             "%s: ended %s after a smaller offset ended %s",
+                             what,
+                             status_name(
+                                 outcome
+                             ),
+                             (rank_before == 1) ? "KEY_REVOKED" : "by running on"
+                             ));
+      if (rank > rank_before) rank_before = rank;
+    end
+  end
+  clear_slow_memory();
+  msl_tb_report::info($sformatf("outcomes by offset:%s", outcomes));
+  $display(
+      "MEASURE zeroize of a slot over a sign on it, offsets from %0d in steps of %0d: %0d KEY_ACCESS, %0d KEY_REVOKED, %0d ran on (%0d to SUCCESS)",
+      first_offset, step, counts[0], counts[1], counts[2], ran_on);
+  if (counts[0] == 0 || counts[1] == 0 || ran_on == 0)
+    msl_tb_report::error(
+        "the offsets did not span the decode and the end of the key copy with a job run to its end");
+  drain();
+endtask
+
+// FLR OF A TARGET FUNCTION OVER A KEY_LOAD
+// A P-256 KEY_LOAD of the PF onto LOAD_MEET_SLOT, with VF LOAD_MEET_VF in its
+// mask, is rung, and the FLR of the VF is sampled k cycles after the
+// doorbell's response, for k from 1 one cycle at a time. An FLR whose
+// set starts before the reservation leaves the load to run as usual (SUCCESS,
+// slot VALID). One whose set starts after the reservation and before the
+// commit cancels it (KEY_REVOKED, slot empty at flr_done), and one after the
+// commit clears the slot and the load keeps SUCCESS. The outcomes must come
+// in this order as k grows, and every one must be seen.
+localparam int LOAD_MEET_VF = 2;
+localparam int LOAD_MEET_SLOT = 7;
+localparam int LOAD_MEET_LAST = 200;
+localparam int LOAD_MEET_PAST = 3;
+
+task t_meet_flr_key_load();
+  int counts[3];
+  int class_before = 0;
+  int past = 0;
+  string outcomes = "";
+  max_cycles = 400_000;
+  set_fixed_latency();
+  start();
+  host.setup_queue(0, 0, 3, 1, 1, 8);
+
+  for (int offset = 1; past < LOAD_MEET_PAST && offset <= LOAD_MEET_LAST; offset++) begin
+    string what = $sformatf(
+        "FLR of VF %0d sampled %0d cycles after a KEY_LOAD's doorbell", LOAD_MEET_VF, offset
+    );
+    msl_tb_job load = new();
+    msl_tb_job jobs[$];
+    msl_tb_axil_req doorbell;
+    msl_tb_axil_req reqs[$];
+    bit [63:0] in_addr = host.alloc(0, 32);
+    bit [255:0] d = random_key();
+    bit [31:0] at_done, final_value;
+    longint sampled;
+    int kind;
+    int taken;
+
+    load.desc = make_desc(8'h08, 8'h00, 0, LOAD_MEET_SLOT, 32'(rng.next()), in_addr, 32, 64'h0, 0);
+    load.desc.owner_mask = 64'h1 | one(LOAD_MEET_VF);
+    load.allowed.push_back(8'h00);
+    load.allowed.push_back(8'h0D);
+    mem.poke_be(in_addr, d, 32);
+    sb.add_secret(d);
+    jobs.push_back(load);
+
+    hold_register_port();
+    host.put_desc(0, load);
+    doorbell = doorbell_req(0);
+    axil.push(doorbell);
+    wait_access_done(doorbell);
+    while (cycle < doorbell.resp_cycle + longint'(offset) - 1) cycles(1);
+    request_set(one(LOAD_MEET_VF));
+    sampled = ep.flr_req_cycle[LOAD_MEET_VF];
+    if (sampled != doorbell.resp_cycle + longint'(offset))
+      msl_tb_report::error($sformatf("%s: FLR sampled in cycle %0d instead", what, sampled));
+    wait_flr_done(one(LOAD_MEET_VF), what);
+    reqs.push_back(read_req(reg_addr(0, REG_SLOT_STATUS + 4 * LOAD_MEET_SLOT)));
+    send_from(reqs, ep.flr_done_cycle[LOAD_MEET_VF] + 1, what);
+    at_done = reqs[0].rdata;
+    release_register_port();
+    note_latency(LOAD_MEET_VF, what);
+    host.wait_jobs(jobs, 20_000, what);
+    host.read(reg_addr(0, REG_SLOT_STATUS + 4 * LOAD_MEET_SLOT), final_value);
+
+    // served as usual, cancelled, or committed before the set
+    if (load.status == 8'h00 && final_value[1:0] == 2'b01) kind = 0;
+    else if (load.status == 8'h0D && final_value[7:0] == 8'h00) kind = 1;
+    else if (load.status == 8'h00 && final_value[7:0] == 8'h00) kind = 2;
+    else kind = -1;
+    msl_tb_report::info($sformatf(
+                        "%s: %s, SLOT_STATUS %h after flr_done in cycle %0d, %h after the load, completion in cycle %0d",
+                        what,
+                        status_name(
+                            load.status
+                        ),
+                        at_done,
+                        ep.flr_done_cycle[LOAD_MEET_VF],
+                        final_value,
+                        load.cpl_cycle
+                        ));
+    if (kind < 0) begin
+      msl_tb_report::error(
+          $sformatf("%s: ended %s with SLOT_STATUS %h", what, status_name(load.status), final_value
+          ));
+    end else begin
+      outcomes = {outcomes, $sformatf(" %0d:%0d", offset, kind)};
+      counts[kind]++;
+      if (kind > 0 && at_done[7:0] != 8'h00)
+        msl_tb_report::error(
+            $sformatf(
+            "%s: SLOT_STATUS %h in the first cycle after flr_done, expected empty", what, at_done));
+      if (kind < class_before)
+        msl_tb_report::error(
+            $sformatf("%s: outcome %0d after a smaller offset gave %0d", what, kind, class_before));
+      if (kind > class_before) class_before = kind;
+      if (kind == 2) past++;
+    end
+
+    // the slot is emptied for the next round
+    if (final_value[1:0] != 2'b00) begin
+      host.write(reg_addr(0, REG_KEY_CMD), 32'h100 | LOAD_MEET_SLOT);
+      wait_key_idle(taken);
+    end
+    model.zeroize(LOAD_MEET_SLOT);
+    cycles(20);
+  end
+  msl_tb_report::info(
+      $sformatf(
+      "outcomes by offset (0 served, 1 cancelled, 2 committed before the set):%s", outcomes));
+  $display(
+      "MEASURE FLR of a target function over a KEY_LOAD, offsets from 1 one cycle at a time: %0d served as usual, %0d cancelled, %0d committed before the set",
+      counts[0], counts[1], counts[2]);
+  if (counts[0] == 0 || counts[1] == 0 || counts[2] == 0)
+    msl_tb_report::error("the offsets did not span the reservation and the commit of the load");
   drain();
 endtask

@@ -59,8 +59,8 @@ top-one-bench: | top-bench
 # three jobs run side by side.
 TOP_ONE_TESTS ?= ct_rsa_sign ctime key_access fault_ec result_error rsa_public_modulus flr_sets_behind \
                  tamper_sweep reset_valid_held cfg_ignored_idle meet_cpl_kept_flr meet_flr_cpl \
-                 meet_doorbell_fetch meet_tamper_desc_error meet_cfg_busy meet_pf_flr_disable \
-                 reset_doorbell_early
+                 meet_zeroize_slot_job meet_flr_key_load meet_doorbell_fetch meet_tamper_desc_error \
+                 meet_cfg_busy meet_pf_flr_disable reset_doorbell_early
 
 TESTS += test-top-one-engine
 
@@ -90,16 +90,18 @@ test-top-scaling: top-bench top-one-bench
 # RSA_PUBLIC 4096 jobs and RSA-2048 and RSA-4096 CRT signs, CRT signs with
 # moduli one bit short at 3,072 and 4,096 bits, sign at P-384 and P-521,
 # verify, ECDH and keygen at every curve, every X25519 case, the whole random,
-# cross_page and long_beside tests, and the constant-time sweeps of every
-# secret operation over 64 random keys and all edge values. Each P-521 sweep
-# simulates about 40 million cycles, close to four CPU-hours at the
-# testbench's speed of about 3,000 cycles per second,
-# hence the time limit.
+# cross_page and long_beside tests, a slot zeroize swept one cycle at a time
+# over a sign on the slot (every third cycle in CI), and the constant-time
+# sweeps of every secret operation over 64 random keys and all edge values.
+# Each P-521 sweep simulates about 40 million cycles, close to four CPU-hours
+# at the testbench's speed of about 3,000 cycles per second, hence the time
+# limit.
 TOP_LONG_TESTS ?= ct_ecdh_p521 ct_sign_p521 ct_keygen_p521 flr_stages tamper_stages scaling \
                   ct_ecdh_p384 ct_sign_p384 ct_keygen_p384 ct_rsa_sign ctime rsa_short sign_curves curves \
                   ct_x25519 ct_ecdh ct_keygen ct_rsa_public_4096 ct_rsa_public_3072 ct_rsa_public \
-                  fault_x25519 fault_rsa x25519_all long_beside random cross_page longest_set
-TOP_LONG_PLUSARGS ?= +CT_KEYS=64 +CT_EDGES
+                  fault_x25519 fault_rsa x25519_all long_beside random cross_page longest_set \
+                  meet_zeroize_slot_job
+TOP_LONG_PLUSARGS ?= +CT_KEYS=64 +CT_EDGES +ZEROIZE_STEP=1
 TOP_LONG_TIMEOUT ?= 21600
 
 .PHONY: test-top-long
