@@ -85,6 +85,7 @@ class msl_tb_tests extends msl_tb_env;
       "reset_doorbell_early": t_reset_doorbell_early();
       "meet_zeroize_slot_job": t_meet_zeroize_slot_job();
       "meet_flr_key_load": t_meet_flr_key_load();
+      "meet_flr_fetch_decode": t_meet_flr_fetch_decode();
       default: msl_tb_report::error($sformatf("unknown test '%s'", test_name));
     endcase
   endtask

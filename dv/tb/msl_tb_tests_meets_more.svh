@@ -1071,3 +1071,64 @@ task t_meet_flr_key_load();
     msl_tb_report::error("the offsets did not span the reservation and the commit of the load");
   drain();
 endtask
+
+// FLR OVER THE FETCH, DECODE AND STAGING OF A JOB
+// A P-256 sign of DECODE_VF is rung, and the FLR of the VF is sampled k
+// cycles after the doorbell's response, for k from 1 to DECODE_LAST one
+// cycle at a time. This moves the FLR over the descriptor read, its
+// decode, the operand reads and the start of the program. The job is dropped
+// with no completion and no result byte, nothing of the VF goes out after
+// flr_done, and a control job of the PF completes after each set.
+localparam int DECODE_VF = 3;
+localparam int DECODE_LAST = 45;
+
+task t_meet_flr_fetch_decode();
+  longint first_read = -1;
+  longint first_stage = -1;
+  max_cycles = 200_000;
+  set_fixed_latency();
+  start();
+  host.setup_queue(0, 0, 3, 1, 1, 8);
+
+  for (int offset = 1; offset <= DECODE_LAST; offset++) begin
+    string what = $sformatf(
+        "FLR of VF %0d sampled %0d cycles after the doorbell of its sign", DECODE_VF, offset
+    );
+    msl_tb_job job, after[$];
+    msl_tb_axil_req doorbell;
+    bit [15:0] generation[32];
+    longint sampled;
+
+    host.setup_queue(DECODE_VF, DECODE_VF, 3);
+    job = victim(sign_job(DECODE_VF, random_key(), rng.wide256()));
+    slot_generations(one(DECODE_VF), generation);
+    hold_register_port();
+    host.put_desc(DECODE_VF, job);
+    doorbell = doorbell_req(DECODE_VF);
+    axil.push(doorbell);
+    wait_access_done(doorbell);
+    while (cycle < doorbell.resp_cycle + longint'(offset) - 1) cycles(1);
+    request_set(one(DECODE_VF));
+    sampled = ep.flr_req_cycle[DECODE_VF];
+    if (sampled != doorbell.resp_cycle + longint'(offset))
+      msl_tb_report::error($sformatf("%s: FLR sampled in cycle %0d instead", what, sampled));
+    wait_flr_done(one(DECODE_VF), what);
+    release_register_port();
+    note_latency(DECODE_VF, what);
+    if (first_read < 0 && job.fetched) first_read = offset;
+    if (first_stage < 0 && job.first_stage_cycle >= 0) first_stage = offset;
+    cycles(300);
+    check_quiet_after(DECODE_VF, sampled, what);
+    check_untouched(job, what);
+    check_after_reset(one(DECODE_VF), generation, what);
+
+    submit_control(after, 0, 1);
+    host.wait_jobs(after, 20_000, $sformatf("%s: PF job after the set", what));
+  end
+  $display(
+      "MEASURE FLR over a sign's fetch and decode, offsets 1 to %0d: descriptor read from offset %0d, operand read from %0d, flr_done worst %0d cycles",
+      DECODE_LAST, first_read, first_stage, set_worst_done);
+  if (first_read < 0 || first_stage < 0)
+    msl_tb_report::error("the offsets did not reach the descriptor read and the operand reads");
+  drain();
+endtask
