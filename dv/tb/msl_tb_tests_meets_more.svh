@@ -172,8 +172,8 @@ localparam int CPL_FIRST = -4;
 localparam int CPL_LAST = 9;
 
 // The doorbell's write response, then the FLR in a given cycle after it
-task flr_cpl_round(bit with_tamper, longint flr_after, string what, ref msl_tb_job jobs[$],
-                   output longint response, output longint sampled, output bit aimed);
+task flr_cpl_round(bit with_tamper, longint flr_after, output longint response,
+                   output longint sampled, output bit aimed);
   msl_tb_axil_req doorbell;
   aimed = 1;
   hold_register_port();
@@ -208,7 +208,7 @@ task t_meet_flr_cpl();
 
   // calibration: the doorbell's response to the first completion's AW
   add_control(jobs, CPL_VF, 2);
-  flr_cpl_round(0, -1, "calibration", jobs, response, sampled, aimed);
+  flr_cpl_round(0, -1, response, sampled, aimed);
   host.wait_jobs(jobs, 20_000, "calibration");
   release_register_port();
   if (completion_write(jobs[0]) == null) begin
@@ -234,7 +234,7 @@ task t_meet_flr_cpl();
     msl_tb_burst write, again;
     bit [7:0] own[$];
     bit [15:0] generation[32];
-    longint start_cycle, set_first, wait_start;
+    longint start_cycle, set_first;
     int irqs_before;
 
     host.setup_queue(CPL_VF, CPL_VF, 3);
@@ -256,7 +256,7 @@ task t_meet_flr_cpl();
     begun.cpl_rule = msl_tb_job::CPL_OPTIONAL;
     if (with_tamper) begun.allowed.push_back(8'h0E);
     void'(victim(jobs[1]));
-    flr_cpl_round(with_tamper, aw_after + longint'(offset), what, jobs, response, sampled, aimed);
+    flr_cpl_round(with_tamper, aw_after + longint'(offset), response, sampled, aimed);
     if (!aimed) msl_tb_report::error($sformatf("%s: the FLR could not be sent in its cycle", what));
     set_first = sampled + 1;
     wait_flr_done(one(CPL_VF), what);
@@ -547,6 +547,8 @@ task t_meet_cfg_busy();
   submit_control(jobs, BUSY_QUEUE, BUSY_JOBS);
   wait_start = cycle;
   while (!aw_of_ring_valid(BUSY_FUNC, BUSY_QUEUE) && cycle - wait_start < 2000) cycles(1);
+  if (!aw_of_ring_valid(BUSY_FUNC, BUSY_QUEUE))
+    msl_tb_report::error("no completion write waiting at the held AW channel");
   foreach (jobs[i]) wait_until_fetched(jobs[i], "jobs in flight at the disable");
   cycles(40);
   host.write(qreg_addr(BUSY_FUNC, BUSY_QUEUE, REG_CONFIG), config_off);
