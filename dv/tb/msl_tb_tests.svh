@@ -86,6 +86,7 @@ class msl_tb_tests extends msl_tb_env;
       "meet_zeroize_slot_job": t_meet_zeroize_slot_job();
       "meet_flr_key_load": t_meet_flr_key_load();
       "meet_flr_fetch_decode": t_meet_flr_fetch_decode();
+      "cpl_error_status": t_cpl_error_status();
       default: msl_tb_report::error($sformatf("unknown test '%s'", test_name));
     endcase
   endtask

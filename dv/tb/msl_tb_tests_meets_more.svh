@@ -1134,3 +1134,96 @@ task t_meet_flr_fetch_decode();
     msl_tb_report::error("the offsets did not reach the descriptor read and the operand reads");
   drain();
 endtask
+
+// STATUS JUST AFTER A FAILED COMPLETION WRITE
+// The completion write of a job on ERROR_QUEUE is answered with SLVERR, and
+// a STATUS read is aimed so that its AR handshake comes k cycles after that
+// B handshake, for k from ERROR_FIRST to ERROR_LAST. From 2 cycles on the
+// read must show ERROR and CPL_ERROR.
+localparam int ERROR_QUEUE = 5;
+localparam int ERROR_FIRST = -1;
+localparam int ERROR_LAST = 4;
+
+task t_cpl_error_status();
+  msl_tb_job jobs[$];
+  msl_tb_axil_req doorbell, probe;
+  longint b_after, read_lead;
+  int earliest = -1;
+  max_cycles = 100_000;
+  set_fixed_latency();
+  start();
+  host.setup_queue(ERROR_QUEUE, 0, 3);
+
+  // calibration: the doorbell to the completion's B, a read's start to its AR
+  hold_register_port();
+  jobs.push_back(undefined_job(ERROR_QUEUE));
+  host.put_desc(ERROR_QUEUE, jobs[0]);
+  doorbell = doorbell_req(ERROR_QUEUE);
+  axil.push(doorbell);
+  wait_access_done(doorbell);
+  host.wait_jobs(jobs, 20_000, "calibration");
+  probe = read_req(reg_addr(0, REG_BLOCK_ID));
+  axil.push(probe);
+  wait_access_done(probe);
+  read_lead = probe.accept_cycle - probe.start_cycle;
+  b_after = (completion_write(jobs[0]) == null) ? 40 :
+      completion_write(jobs[0]).done_cycle - doorbell.resp_cycle;
+  release_register_port();
+  cycles(50);
+
+  for (int offset = ERROR_FIRST; offset <= ERROR_LAST; offset++) begin
+    string what = $sformatf("STATUS read aimed %0d cycles after a failed completion write", offset);
+    msl_tb_qstate st;
+    msl_tb_job job;
+    msl_tb_axil_req reqs[$];
+    msl_tb_burst write;
+    bit [63:0] slot_addr;
+    longint start_at;
+    int after;
+
+    host.setup_queue(ERROR_QUEUE, 0, 3);
+    st = sb.qs[ERROR_QUEUE];
+    slot_addr = st.cq_base + 64'(16 * st.cq_tail);
+    mem.add_error(slot_addr, slot_addr + 64'd16, 2'b10, 0, 1, 1);
+    job = undefined_job(ERROR_QUEUE);
+    job.cpl_rule = msl_tb_job::CPL_OPTIONAL;
+    jobs.delete();
+    jobs.push_back(job);
+    hold_register_port();
+    host.put_desc(ERROR_QUEUE, job);
+    doorbell = doorbell_req(ERROR_QUEUE);
+    axil.push(doorbell);
+    wait_access_done(doorbell);
+    start_at = doorbell.resp_cycle + b_after + longint'(offset) - read_lead;
+    if (start_at <= cycle + 1)
+      msl_tb_report::error($sformatf("%s: the read cannot be sent in its cycle", what));
+    while (cycle < start_at - 1) cycles(1);
+    reqs.push_back(read_req(qreg_addr(0, ERROR_QUEUE, REG_STATUS)));
+    send_from(reqs, start_at, what);
+    release_register_port();
+    host.wait_jobs(jobs, 20_000, what);
+    write = completion_write(job);
+    if (write == null || write.done_cycle == 0) begin
+      msl_tb_report::error($sformatf("%s: the failing completion write is not in the log", what));
+      continue;
+    end
+    after = int'(reqs[0].accept_cycle - write.done_cycle);
+    msl_tb_report::info(
+        $sformatf("%s: AR %0d cycles after the B handshake, STATUS %h", what, after, reqs[0].rdata
+        ));
+    if (reqs[0].rdata[ST_ERROR] && reqs[0].rdata[ST_CPL_ERROR] && (earliest < 0 || after < earliest))
+      earliest = after;
+    if (after >= 2 && !(reqs[0].rdata[ST_ERROR] && reqs[0].rdata[ST_CPL_ERROR]))
+      msl_tb_report::error($sformatf(
+                           "%s: STATUS %h with its AR %0d cycles after the failed write's B lacks ERROR or CPL_ERROR",
+                           what,
+                           reqs[0].rdata,
+                           after
+                           ));
+    cycles(50);
+  end
+  $display("MEASURE STATUS shows a failed completion write from %0d cycles after its B handshake",
+           earliest);
+  if (earliest < 0) msl_tb_report::error("no STATUS read showed the failed completion write");
+  drain();
+endtask

@@ -60,7 +60,8 @@ top-one-bench: | top-bench
 TOP_ONE_TESTS ?= ct_rsa_sign ctime key_access fault_ec result_error rsa_public_modulus flr_sets_behind \
                  tamper_sweep reset_valid_held cfg_ignored_idle meet_cpl_kept_flr meet_flr_cpl \
                  meet_zeroize_slot_job meet_flr_fetch_decode meet_flr_key_load meet_doorbell_fetch \
-                 meet_tamper_desc_error meet_cfg_busy meet_pf_flr_disable reset_doorbell_early
+                 meet_tamper_desc_error meet_cfg_busy meet_pf_flr_disable reset_doorbell_early \
+                 cpl_error_status
 
 TESTS += test-top-one-engine
 
