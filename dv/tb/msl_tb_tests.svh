@@ -77,6 +77,7 @@ class msl_tb_tests extends msl_tb_env;
       "rsa_public_modulus": t_rsa_public_modulus();
       "tamper_sweep": t_tamper_sweep();
       "flr_sets_behind": t_flr_sets_behind();
+      "tamper_decode": t_tamper_decode();
       default: msl_tb_report::error($sformatf("unknown test '%s'", test_name));
     endcase
   endtask
@@ -258,4 +259,5 @@ class msl_tb_tests extends msl_tb_env;
   `include "msl_tb_tests_fault.svh"
   `include "msl_tb_tests_meets.svh"
   `include "msl_tb_tests_ports.svh"
+  `include "msl_tb_tests_tamper_decode.svh"
 endclass

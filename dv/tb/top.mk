@@ -58,7 +58,7 @@ top-one-bench: | top-bench
 # run there as well, and result_error also runs on four engines, where its
 # three jobs run side by side.
 TOP_ONE_TESTS ?= ct_rsa_sign ctime key_access fault_ec result_error rsa_public_modulus flr_sets_behind \
-                 tamper_sweep reset_valid_held cfg_ignored_idle meet_cpl_kept_flr
+                 tamper_sweep reset_valid_held cfg_ignored_idle meet_cpl_kept_flr tamper_decode
 
 TESTS += test-top-one-engine
 
