@@ -1057,6 +1057,80 @@ module msl_rot_tb_top;
     wait_ready(name);
   endtask
 
+  // TAMPER OVER THE DECODE
+  // An inline-key sign is rung and tamper rises n cycles after the doorbell's
+  // write response, held DECODE_HOLD cycles. The job is in flight at every
+  // such rise, so it must end TAMPER and leave its patterned result field
+  // alone. The decoder's decide cycle is not visible at the ports, so n steps
+  // by one cycle from 0 until DECODE_PAST_STAGE rises have come after the
+  // stager's first operand read.
+  localparam int DECODE_HOLD = 40;
+  localparam int DECODE_PAST_STAGE = 8;
+  localparam int DECODE_LAST = 200;
+
+  task automatic tamper_over_decode();
+    bit [255:0] e = rng.wide256();
+    bit [255:0] d = rng.wide256() % P256_N;
+    byte unsigned in_bytes[$];
+    int past_stage = 0;
+    int first_staged = -1;
+    int rises = 0;
+    longint from_cycle = cycle;
+    section("tamper_over_decode");
+    if (d == 0) d = 1;
+    add_secret(d);
+    be_bytes(e, in_bytes);
+    be_bytes(d, in_bytes);
+    window_put(IN_ADDR, in_bytes);
+    run_is_sign = 0;
+
+    /*verilator unroll_disable*/
+    for (int n = 0; past_stage < DECODE_PAST_STAGE && n <= DECODE_LAST; n++) begin
+      string name = $sformatf("sign with tamper %0d cycles after the doorbell", n);
+      bit [31:0] tag = 32'h3F_0000 + 32'(n);
+      byte unsigned pattern[$];
+      byte unsigned result[$];
+      bit staged = 0;
+      bit [7:0] status;
+      bit [31:0] data;
+      fill_pattern(OUT_ADDR, 64, pattern);
+      write_desc(make_desc(8'h01, 8'h00, 0, 0, tag, IN_ADDR, 64, OUT_ADDR, 64));
+      ring();
+
+      // a read presented at the edge that first samples tamper counts as staged
+      repeat (n) begin
+        staged |= dut.stage_rd.req_valid;
+        @(negedge clk);
+      end
+      staged |= dut.stage_rd.req_valid;
+      tamper = 1'b1;
+      repeat (DECODE_HOLD) @(negedge clk);
+      tamper = 1'b0;
+
+      wait_done(name, status);
+      check_status(name, status, 8'h0E);
+      reg_read(32'h050, data);
+      if (data != tag) msl_tb_report::error($sformatf("%s: CPL_TAG 0x%08x", name, data));
+      window_get(OUT_ADDR, 64, result);
+      if (result != pattern)
+        msl_tb_report::error(
+            $sformatf("%s: result field written on status %s", name, status_name(int'(status))));
+      if (staged && first_staged < 0) first_staged = n;
+      if (staged) past_stage++;
+      rises++;
+    end
+    msl_tb_report::info($sformatf(
+                        "tamper over the decode: %0d rises over %0d cycles, the first operand read by the rise from n = %0d",
+                        rises,
+                        cycle - from_cycle,
+                        first_staged
+                        ));
+    if (past_stage < DECODE_PAST_STAGE)
+      msl_tb_report::error($sformatf(
+                           "tamper over the decode: no staging within %0d cycles", DECODE_LAST));
+    verdict();
+  endtask
+
   // TESTS
   bit [255:0] key0, key5, key6, key_inline;
 
@@ -1399,6 +1473,8 @@ module msl_rot_tb_top;
       if (most > SIGN_CYCLES_TARGET) msl_tb_report::error("sign run length over target");
     end
     verdict();
+
+    tamper_over_decode();
 
     $display("MEASURE rot key search: %0d reads against %0d secret windows, %0d hits",
              reads_searched, secret_window.size(), key_hits);
