@@ -6,11 +6,17 @@
 // DECODE_PULSE cycles, low again before the grant, must end the load TAMPER
 // and leave the slot empty, so a sign from the slot ends KEY_ACCESS.
 // Every try starts from reset to keep the sweep order.
+//
+// An inline-key sign is then swept one cycle at a time over its decode, as
+// in sign_over_decode below.
 localparam int DECODE_QUEUE = 3;
 localparam int DECODE_SLOT = 31;
 localparam int DECODE_PULSE = 3;
 localparam int DECODE_TRIES = 6;
 localparam int DECODE_MIN_WAIT = 100;  // cycles from fetch to the first key read
+localparam int DECODE_HOLD = 50;
+localparam int DECODE_PAST_STAGE = 4;
+localparam int DECODE_SIGN_LAST = 200;
 
 // A second start() would time READY from the release before it, because the
 // release cycle is recorded one cycle after reset_dut returns. The later
@@ -103,5 +109,80 @@ task t_tamper_decode();
     host.submit(DECODE_QUEUE, sign);
     host.wait_jobs(jobs, 200_000, $sformatf("%s, sign from the slot", what));
   end
+
+  // sign over its decode
+  begin
+    int past_stage = 0;
+    int rises = 0;
+    int first_staged = -1;
+    decode_restart();
+    host.setup_queue(DECODE_QUEUE, 0, 3);
+    for (int k = 0; past_stage < DECODE_PAST_STAGE && k <= DECODE_SIGN_LAST; k++) begin
+      bit staged;
+      sign_over_decode(k, staged);
+      if (staged && first_staged < 0) first_staged = k;
+      if (staged) past_stage++;
+      rises++;
+    end
+    msl_tb_report::info($sformatf(
+                        "sign over its decode: %0d rises, the first operand read by the rise from k = %0d",
+                        rises,
+                        first_staged
+                        ));
+    if (past_stage < DECODE_PAST_STAGE)
+      msl_tb_report::error($sformatf(
+                           "sign over its decode: no staging within %0d cycles", DECODE_SIGN_LAST));
+  end
   drain();
+endtask
+
+// SIGN OVER ITS DECODE
+// Tamper rises k + 1 cycles after the descriptor read is accepted and is held
+// DECODE_HOLD cycles. The fetch decision came before, so the job is in flight
+// at the rise. It must end TAMPER, and no write to its result buffer may be
+// first valid at or after the rise. The rise is placed from the fetch and not
+// from the doorbell because a sign fetched before it runs under tamper, and
+// the scoreboard cannot tell which entropy words such a job takes.
+task sign_over_decode(int k, output bit staged);
+  msl_tb_job job = sign_job(DECODE_QUEUE, random_key(), rng.wide256());
+  msl_tb_job jobs[$];
+  longint rise;
+  longint rung;
+  string what;
+  staged = 0;
+  job.allowed.delete();
+  job.allowed.push_back(8'h0E);
+  host.submit(DECODE_QUEUE, job);
+  rung = cycle;
+  while (!job.fetched && cycle - rung < 1000) cycles(1);
+  if (!job.fetched) begin
+    msl_tb_report::error("sign over its decode: not fetched");
+    return;
+  end
+  if (cycle - job.fetch_cycle < k) cycles(k - int'(cycle - job.fetch_cycle));
+  ep.tamper = 1;
+  rise = cycle + 1;
+  what = $sformatf("sign with tamper %0d cycles after its fetch", rise - job.fetch_cycle);
+  cycles(DECODE_HOLD);
+  ep.tamper = 0;
+  jobs.push_back(job);
+  host.wait_jobs(jobs, 200_000, what);
+  cycles(20);
+
+  staged = (job.first_stage_cycle >= 0) && (job.first_stage_cycle <= rise);
+  if (job.done && job.status != 8'h0E)
+    msl_tb_report::error(
+        $sformatf("%s: completed %s, where the rule says TAMPER", what, status_name(job.status)));
+  foreach (mem.log[i]) begin
+    msl_tb_burst burst = mem.log[i];
+    bit [63:0] burst_end = burst.addr + 64'((burst.len + 1) * 16);
+    if (burst.is_write && burst.shown_cycle >= rise && burst.addr < job.desc.out_addr + 64'd64 &&
+        burst_end > job.desc.out_addr)
+      msl_tb_report::error($sformatf(
+                           "%s: result write %s first valid %0d cycles after the rise",
+                           what,
+                           burst.describe(),
+                           burst.shown_cycle - rise
+                           ));
+  end
 endtask
