@@ -87,6 +87,7 @@ class msl_tb_tests extends msl_tb_env;
       "meet_flr_key_load": t_meet_flr_key_load();
       "meet_flr_fetch_decode": t_meet_flr_fetch_decode();
       "cpl_error_status": t_cpl_error_status();
+      "tamper_decode": t_tamper_decode();
       default: msl_tb_report::error($sformatf("unknown test '%s'", test_name));
     endcase
   endtask
@@ -269,4 +270,5 @@ class msl_tb_tests extends msl_tb_env;
   `include "msl_tb_tests_meets.svh"
   `include "msl_tb_tests_ports.svh"
   `include "msl_tb_tests_meets_more.svh"
+  `include "msl_tb_tests_tamper_decode.svh"
 endclass
