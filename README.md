@@ -227,7 +227,12 @@ pass.
   function reset with zero-strobe beats and a B response for every accepted
   write. A completion write already begun keeps its data through a falling
   enable and is zeroed by an FLR only. Client requests are taken from
-  registered copies, so no ready output depends on a request input.
+  registered copies, so no ready output depends on a request input. The
+  queue manager's tamper rule needs `data_ready` of a completion write to
+  rise no earlier than the first cycle in which that write's AW is valid at
+  the port. `msl_dma_chk` checks this order
+  (`completion_data_ready_after_aw`) from the client and AXI ports, in
+  `test-dma` and in both top-level builds.
 - Dispatcher: decode of every opcode with the specified check order, a pair
   supported exactly when the microcode ROM holds its program, staging of
   every opcode's fields into the EC and RSA context maps, X25519 byte order
@@ -280,9 +285,9 @@ pass.
 | target | what it runs |
 |---|---|
 | `test-top` | class-based testbench of `msl_pke` with the reference model and scoreboard: registers, decode statuses, rings and phase, DESC_ERROR, completion-write errors, disable and rebind, FLR, reset in mid-traffic, backpressure, key slots, P-256 sign, random traffic, and one test per feature of the other opcodes (RSA public and CRT sign through KEY_LOAD, ECDSA verify with its corner cases, ECDH, key generation, X25519, range-check refusals at every curve). Reset sets: all 63 VFs reset in one cycle with jobs in every stage, staggered and repeated FLRs, an FLR beside a falling enable, a PF FLR behind a VF set, FLR and tamper in one cycle, each kind of reset alone followed by an access in its first cycle. The meets of a disable with a rising enable, with a completion already begun, with tamper, and of KEY_LOADs with FLRs and disables (`meet_*`). Fault checks: a bit flipped in the operand RAM before the on-curve check ends FAULT with no result bytes (`fault_ec` in `test-top-one-engine`; `fault_x25519` and `fault_rsa` in `test-top-long`). Every W beat is searched for 8 bytes of any secret the testbench has seen, and undefined opcodes and sizes end INVALID_OPCODE or INVALID_SIZE. In every cycle of `rst_n` low of every test a monitor checks that no ready or valid output is high and no handshake is made. `result_error` answers result write bursts with SLVERR while a later field is still being sent, and a field split at 4 KiB, on four engines as well |
-| `test-top-one-engine` | the same testbench on the one-engine build: constant time of P-256 sign and RSA-2048 CRT sign (`ctime`, `ct_rsa_sign`), `fault_ec` and `key_access`, and the rules at the ports: result-write errors (`result_error`), RSA_PUBLIC refusals of even and short moduli with their cycles and AXI sequence (`rsa_public_modulus`), a tamper rise swept one cycle at a time over a decode-ended job and over the start of a P-256 sign (`tamper_sweep`), each valid or ready output left waiting as `rst_n` falls (`reset_valid_held`), CONFIG refusals on a disabled IDLE queue (`cfg_ignored_idle`), reset sets of four VFs beside another VF's RSA_PUBLIC (`flr_sets_behind`), and a completion kept over a disable and then met by an FLR that waits behind another set (`meet_cpl_kept_flr`) |
+| `test-top-one-engine` | the same testbench on the one-engine build: constant time of P-256 sign and RSA-2048 CRT sign (`ctime`, `ct_rsa_sign`), `fault_ec` and `key_access`, and the rules at the ports: result-write errors (`result_error`), RSA_PUBLIC refusals of even and short moduli with their cycles and AXI sequence (`rsa_public_modulus`), a tamper rise swept one cycle at a time over a decode-ended job and over the start of a P-256 sign (`tamper_sweep`), each valid or ready output left waiting as `rst_n` falls (`reset_valid_held`), CONFIG refusals on a disabled IDLE queue (`cfg_ignored_idle`), reset sets of four VFs beside another VF's RSA_PUBLIC (`flr_sets_behind`), a completion kept over a disable and then met by an FLR that waits behind another set (`meet_cpl_kept_flr`), tamper over the dispatcher's decoder (`tamper_decode`: a three-cycle pulse while a KEY_LOAD waits to reserve a slot that a ZEROIZE_ALL is still clearing, after which the slot reads empty and a sign from it ends KEY_ACCESS, and a rise swept one cycle at a time from the fetch of an inline-key sign to past its first operand read, each ending TAMPER with no result write after the rise), and the remaining meets of the specification's table: an FLR with a begun completion write swept from 4 cycles before its AW to 9 after, with tamper in the FLR's cycle every other round (`meet_flr_cpl`), an FLR over the fetch, decode and staging of a sign one cycle at a time (`meet_flr_fetch_decode`), a slot zeroize over decode and the key copy of a sign on the slot (`meet_zeroize_slot_job`, every third cycle), an FLR of a target function over a KEY_LOAD's reservation and commit (`meet_flr_key_load`), a doorbell against a fetch decision (`meet_doorbell_fetch`), tamper against a descriptor read error (`meet_tamper_desc_error`), base, size and binding writes to an enabled queue and to a disabled queue with jobs in flight (`meet_cfg_busy`), a PF FLR and a falling enable in one cycle (`meet_pf_flr_disable`), doorbells written before READY (`reset_doorbell_early`), and the STATUS read just after a failed completion write (`cpl_error_status`) |
 | `test-top-scaling` | the testbench's scaling test on the `test-top` build and on a one-engine build: 16 P-256 signs from 16 queues on 4 functions, every signature checked, and the ratio of the two sign rates against 3.6 |
-| `test-top-long` (`make regress`) | the same testbench: four-engine scaling against a one-engine build, mixed traffic with RSA_PUBLIC jobs and with RSA-2048 and RSA-4096 CRT signs, the longest reset set with every burst at the memory bound, FLR and tamper at every stage of a job, sign, verify, ECDH and key generation at P-384 and P-521, RSA-3072 and RSA-4096, and the constant-time sweeps over 64 random keys and every edge value |
+| `test-top-long` (`make regress`) | the same testbench: four-engine scaling against a one-engine build, mixed traffic with RSA_PUBLIC jobs and with RSA-2048 and RSA-4096 CRT signs, the longest reset set with every burst at the memory bound, FLR and tamper at every stage of a job, the slot zeroize over a sign swept one cycle at a time (`meet_zeroize_slot_job`), sign, verify, ECDH and key generation at P-384 and P-521, RSA-3072 and RSA-4096, and the constant-time sweeps over 64 random keys and every edge value |
 | `test-pke-smoke` | the testbench's smoke test (one job of each kind, READY after reset) on the `test-top` build |
 | `test-rot` | `msl_pke_rot` with a model: fuse loading with read errors and bad keys, sign with inline and fuse keys, window and doorbell writes during a job, irq, tamper in mid-job and mid-load, first access after reset, result fields that cross the window end, fuse requests held across read errors and tamper, a P-521 image after a failing word, and outputs left waiting as `rst_n` falls. Monitors check every port in every cycle of `rst_n` low and every fuse request and register response until its handshake |
 | `test-engine-sign`, `test-engine-sign-sweep` (`make regress`) | one engine through its staging port, P-256 sign against OpenSSL over one random key (64 in the sweep), the edge values and aborts |
@@ -290,11 +295,12 @@ pass.
 | `test-engine-ec`, `test-engine-ec-p521` and `test-engine-ec-sweep` (`make regress`) | ECDSA verify, key generation, ECDH, KEY_LOAD and the P-384 and P-521 signs at the engine ports against OpenSSL: edge scalars, verify corner cases (the point at infinity, Q = -G, the crafted (r + n) signature), one or 64 random keys per program, and the on-curve fault check (a bit of the point flipped in the operand RAM ends FAULT at the program's fixed length) for P-256 sign, ECDH and key generation and P-384 key generation. The X25519 and RSA benches fault the ladder relation and the verify-after-sign the same way |
 | `test-engine-x25519`, `test-engine-x25519-sweep` (`make regress`) | X25519 at the engine ports against OpenSSL: RFC 7748 vectors, u of p and above, low-order and twist points with blinding words of zero and all-ones, clamp edges, and 64 random keys |
 | `test-engine-rsa`, `test-engine-rsa-4096` and `test-engine-rsa-long` (`make regress`) | RSA key load, public and CRT sign at the engine ports against OpenSSL `BN_mod_exp`: one key per size and the edge values with refused keys at 2,048 and 3,072 bits, the RSA-4096 jobs and one RSA-4096 sign in `test-engine-rsa-4096`, and 64 keys per size |
-| `test-seq`, `test-ucode-model`, `test-ucode-model-nist`, `test-ucode-model-rsa`, `test-ucode-model-x25519`, `test-ucode-model-p521` and `test-ucode-model-rsa-full` (`make regress`) | sequencer hazards, aborts and the fault check on the real units; every program's microcode on Python integers |
+| `test-seq`, `test-ucode-model`, `test-ucode-model-nist`, `test-ucode-model-rsa`, `test-ucode-model-x25519`, `test-ucode-model-p521` and `test-ucode-model-rsa-full` (`make regress`) | sequencer hazards on the real units (among them a scalar word result written over the C operand of an AB + C still in flight, and compares issued while another compare's flag is pending, each followed by a jump on its last flag), the refusal statuses in priority order with the guarded copy, aborts in mid-job, in the unit clears after the end and in the padding, both contexts ready in one cycle, and the fault check; every program's microcode on Python integers |
 | `test-mmul`, `test-mmul-w16` | the multiplier against OpenSSL BN at 256 to 4,096 bits, and at 16-bit words with two lanes: chains, two interleaved 1,024-bit chains, bypass, aborts in every slot state, storage cleared after done and abort, and the bound cases (moduli with the top word all ones or only the top bit set, every pair of 0, 1 and 2N - 1, dependent squarings from 2N - 1, with at least one streamed start taking a guard word of one), each result below 2N, an abort in each cycle from L to L+12 of a dependent start with every data register read after the clear, a dependent start beside an independent product, and the chain figures of the multiplier note |
 | `test-mmul-bound` | the multiplier with four small slots of four words and no large slot at 16-bit words, the configuration whose row-range wrap broke results below 2N |
-| `test-addsub`, `test-addsub-w16`, `test-scalar`, `test-scalar-w16`, `test-opram` | the datapath units against Python integers, and no residue of a job in the add/subtract and scalar units after the clear at its end and after an abort placed where an FLR or a tamper meets it |
-| `test-regs`, `test-qm`, `test-dma`, `test-entropy`, `test-dispatch`, `test-dispatch-one-engine`, `test-keystore` | the host units with models of their neighbours |
+| `test-addsub`, `test-addsub-w16`, `test-scalar`, `test-scalar-w16`, `test-opram` | the datapath units against Python integers, no residue of a job in the add/subtract and scalar units after the clear at its end and after an abort placed where an FLR or a tamper meets it, a clear and a blind behind a digit held at the port, and word operations whose load and store meet a higher RAM port that holds every bank |
+| `test-regs`, `test-qm`, `test-dma`, `test-entropy` | the host units with models of their neighbours, among them completion writes answered with DECERR and SLVERR (`cpl_errors`), and a completion abandoned by an FLR at each step of the writer while another function's response returns (`qm_cpl_abandon_meets_response`) |
+| `test-dispatch`, `test-dispatch-one-engine`, `test-keystore` | the dispatcher and key store with models of the queue manager, DMA, entropy source and engines, on four engines and on one, including tamper, function resets, zeroize commands and held readies placed in single cycles of the decoder, stager, contexts and unloader, an end held in the end register across each kind of reset (`reset_meets_end`), a tamper rise in the decoder's decide cycle, in its wait for queue room and in a KEY_LOAD's wait for its reservation (`dispatch_tamper_before_push`, `dispatch_tamper_in_reserve`), and key store copies held by a commit and a sweep. The four-engine build leaves EC_KEYGEN at P-384 out of its program table to check NOT_SUPPORTED, and the one-engine build lists it |
 | `test-ossl-dpi` | the OpenSSL DPI-C library against known answers |
 | `formal` | bounded proofs of the queue manager, the DMA, the key store and the dispatcher on reduced packages (`formal-qm`, `formal-dma`, `formal-keystore`, `formal-dispatch`), each with a cover run that shows what its bound reaches; `formal-long` (outside CI) runs the queue manager to 28 cycles and abc pdr on the queue manager and DMA harnesses |
 
@@ -428,26 +434,31 @@ each with its reason there.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| P-256 ECDSA sign, dispatch to done, one engine | at most 60,000 cycles, zero spread | 50,000 cycles, spread 0 over 17 jobs (one random key, the edge values and the aborts); 77 jobs with 64 random keys in `test-engine-sign-sweep` on an earlier tree | `test-engine-sign` |
+| P-256 ECDSA sign, dispatch to done, one engine | at most 60,000 cycles, zero spread | 50,000 cycles, spread 0 over 17 jobs (one random key, the edge values and the aborts) | `test-engine-sign` |
+| P-256 ECDSA sign over 64 random keys and the edge values | at most 60,000 cycles, zero spread | 50,000 cycles, spread 0 over 77 jobs, 76 signatures checked by Python | `test-engine-sign-sweep` |
 | P-256 signatures checked by Python `cryptography` | every signature | 13 of 13 | `test-engine-sign` |
 | P-256 sign program, end of work before padding | none | 40,466 cycles | `test-seq` |
 | P-256 ECDSA verify, start to done, one engine | at most 120,000 cycles | 78,000 cycles, spread 0 over 16 jobs (end of work 72,242) | `test-engine-ec` |
 | P-256 key generation and ECDH, start to done | zero spread | 44,000 and 86,000 cycles, spread 0 over 10 and 14 jobs | `test-engine-ec` |
 | P-384 sign, verify, key generation and ECDH, start to done | zero spread | 260,000, 200,000, 190,000 and 190,000 cycles, spread 0 over 2, 3, 2 and 2 jobs | `test-engine-ec` |
-| P-521 sign, verify, key generation and ECDH, start to done | zero spread | 600,000, 900,000, 530,000 and 530,000 cycles, spread 0, on an earlier tree | `test-engine-ec-p521` |
-| P-256 verify, key generation and ECDH over 64 random keys | zero spread | spread 0 over 142, 72 and 76 jobs | `test-engine-ec-sweep ENGINE_EC_SWEEP_SIZES=p256` |
+| P-384 sign, verify, key generation and ECDH with every edge value and one random key, start to done | zero spread | 260,000, 200,000, 190,000 and 190,000 cycles, spread 0 over 10, 16, 10 and 13 jobs | `test-engine-ec-p384` |
+| P-521 sign, verify, key generation and ECDH with the edge values and one random key, start to done | zero spread | 600,000, 900,000, 530,000 and 530,000 cycles, spread 0 over 10, 16, 9 and 13 jobs | `test-engine-ec-p521` |
+| P-256 verify, key generation and ECDH over 64 random keys and the edge values | zero spread | 78,000, 44,000 and 86,000 cycles, spread 0 over 142, 73 and 77 jobs | `test-engine-ec-sweep ENGINE_EC_SWEEP_SIZES=p256` |
 | P-384 sign, verify, key generation and ECDH over 64 random keys and the edge values | zero spread | 260,000, 200,000, 190,000 and 190,000 cycles, spread 0 over 73, 142, 72 and 76 jobs, on the tree before the multiplier's RAM rows | `test-engine-ec-sweep ENGINE_EC_SWEEP_SIZES=p384` |
 | X25519, start to done, one engine | zero spread | 115,000 cycles, spread 0 over 13 jobs (end of work 111,638) | `test-engine-x25519` |
-| X25519 over 64 random keys and the edge values | zero spread | 115,000 cycles, spread 0 over 103 jobs | `test-engine-x25519-sweep` |
+| X25519 over 64 random keys and the edge values | zero spread | 115,000 cycles, spread 0 over 104 jobs (end of work 111,638 in each) | `test-engine-x25519-sweep` |
 | P-256 sign at the ports, first operand read to first result write | at most 60,000 cycles, zero spread | 50,035 cycles (50,251 doorbell to completion), spread 0 over 6 jobs (the keys 1 and n - 1, the nonces 1 and n - 1, 2 random keys) | `test-top-one-engine` (ctime) |
 | AXI request sequence of a P-256 sign over keys | identical | identical | `test-top-one-engine` (ctime) |
-| Control and handshakes of two engines signing different keys | equal every cycle | equal over 3 pairs (the short set); 6 pairs (random keys, d = 1, n - 1, n - 2, all-ones and all-zero entropy) in `test-ct-pair-full` on an earlier tree | `test-ct-pair` |
+| Control and handshakes of two engines signing different keys | equal every cycle | equal over 3 pairs (the short set) in `test-ct-pair`; equal over 6 pairs of 50,000 cycles (random keys, d = 1, n - 1, n - 2, all-ones and all-zero entropy) in `test-ct-pair-full` | `test-ct-pair`, `test-ct-pair-full` |
 | P-256 sign, root-of-trust build, dispatch to done | same as the DPU build | 50,000 cycles, spread 0 over 9 runs | `test-rot` |
 | Four engines over one, P-256 signs from 16 queues on 4 functions | at least 3.6 | 4.000: 80.00 and 20.00 signs per million cycles over completions 3 to 7 (12 signs on four engines, 8 on one), engines busy 1.000 and 0.999 of the window, every signature checked | `test-top-scaling` |
 | Jobs per million cycles with model engines of 6,600 cycles, 4 and 1 engines | none | 603 and 151 (ratio 3.99) | `test-dispatch`, `test-dispatch-one-engine` |
 | `flr_done` after `flr_req`, all 63 VFs reset in one cycle with jobs in staging, run, unload, completion write and descriptor read, memory slow behind every unit, PF jobs completing | within 2,000 cycles | 708 cycles, longest set 707 | `test-top` (flr_all_vfs) |
 | `flr_done` after `flr_req`, FLRs staggered by 1, 10 and 100 cycles, a repeated FLR, FLR beside a falling enable, a PF FLR behind a VF set, FLR and tamper in one cycle | within 2,000 cycles | 553 worst when staggered, 1,012 for the PF FLR behind a VF set (longest set 832) | `test-top` (flr_stagger, flr_meet) |
 | `flr_done` after `flr_req`, each kind of reset alone in mid-traffic, then a register access or a doorbell in the first cycle after it | within 2,000 cycles | FLR 716 to 718, PF FLR 712 to 713 | `test-top` (reset_alone) |
+| Completion write met by an FLR sampled 4 cycles before to 9 after the completion's AW, with and without tamper | data when the W beat is first valid by the set's first cycle, WSTRB 0 after | 8 with data, 16 with WSTRB 0, 4 withdrawn over 28 rounds, the boundary at the set's first cycle | `test-top-one-engine` (meet_flr_cpl) |
+| Slot zeroize answered 6 to 99 cycles after the doorbell of a sign on the slot | KEY_ACCESS, then KEY_REVOKED, then the job runs on | every third cycle: KEY_ACCESS to 24, KEY_REVOKED 27 to 90, SUCCESS with a verified signature at 93; every cycle: KEY_ACCESS to 26, KEY_REVOKED 27 to 92 | `test-top-one-engine` (meet_zeroize_slot_job); `test-top-long` for every cycle |
+| FLR of a target function sampled 1 to 53 cycles after a KEY_LOAD's doorbell | served, then cancelled with the slot empty at `flr_done`, then committed and cleared | 27 served, 23 cancelled, 3 committed | `test-top-one-engine` (meet_flr_key_load) |
 | `flr_done` after `flr_req`, FLR and tamper at every stage of a job | within 2,000 cycles | 801 cycles worst over 19 stages (two functions at once, slow memory behind every unit), 224 CPU-seconds; `tamper_stages` passes (75 CPU-seconds) | `test-top-long` (flr_stages, tamper_stages) |
 | Dispatcher acknowledgement of a reset set: functions 3 and 5 with jobs running and staged on two engines and queued; a PF FLR with every engine running, the other contexts staged or staging, one unload and two queued jobs, voided reads and write data held 600 cycles by the memory | at most 1,000 cycles | 134; 741 | `test-dispatch` |
 | Dispatcher acknowledgement of one function, worst over running, staged and queued jobs; unloading with write data held 1,000 cycles | at most 1,000 cycles | 389; 1,142 | `test-dispatch` |
@@ -456,6 +467,7 @@ each with its reason there.
 | RSA-3072 CRT sign, start to done | zero spread | 816,500 cycles (one job in CI) | `test-engine-rsa` |
 | RSA KEY_LOAD, public and CRT sign over 64 random keys at 2,048, 3,072 and 4,096 bits | zero spread | 9,000 / 18,700 / 218,000, 15,000 / 38,800 / 816,500 and 24,500 / 67,600 / 1,577,500 cycles, spread 0 over 64 jobs each, 192 signatures checked by Python, on the tree before the multiplier's RAM rows | `test-engine-rsa-long` |
 | RSA-4096 CRT sign, start to done | zero spread | 1,577,500 cycles (one job) | `test-engine-rsa-4096` |
+| RSA CRT sign, public and KEY_LOAD with every edge value in a job of its own at 2,048 and 3,072 bits | zero spread | signs 196,500 and 816,500 cycles over 11 and 10 jobs (the faulted sign included), public 18,800 and 38,800 over 5 jobs each, KEY_LOAD 9,200 and 15,000 over 7 jobs each (5 refused keys per size), spread 0, 10 signatures checked by Python | `test-engine-rsa-edges` |
 | RSA public at 2,048, 3,072 and 4,096 bits, start to done | zero spread | 18,800 and 38,800 cycles, spread 0 over 5 and 2 jobs; 67,600 over 3 jobs | `test-engine-rsa`; `test-engine-rsa-4096` for 4,096 bits |
 | RSA KEY_LOAD at 2,048, 3,072 and 4,096 bits, start to done | zero spread | 9,200 and 15,000 cycles, spread 0, five refused keys per size; 24,500 at 4,096 bits | `test-engine-rsa`; `test-engine-rsa-4096` for 4,096 bits |
 | Multiplier issue interval, independent 256-bit products | 4 cycles | 4.00 | `test-mmul` |
@@ -472,7 +484,7 @@ each with its reason there.
 | Context zeroization | 128 cycles | 128 write cycles, done 129 cycles after the request | `test-opram` |
 | Zeroization of all 32 full slots (command, PF FLR) | at most 512 cycles | 387, 391 | `test-keystore` |
 | Key store acknowledgement of a set with two FLRs and a falling enable, four of six full slots to clear | at most 512 cycles | 54 | `test-keystore` |
-| Key store acknowledgement of an FLR set while the PF zeroizes another slot and the set's own slot as each sweep ends | at most 512 cycles | 57 | `test-keystore` |
+| Key store acknowledgement of an FLR set while the PF zeroizes another slot and the set's own slot in the cycle after each of their sweeps, marking both again | at most 512 cycles | 57 | `test-keystore` |
 | READY after reset | at most 1,024 cycles | 399, counted from the previous reset release (about 9 cycles early) | `test-pke-smoke` |
 | Reads and writes outstanding on AXI | 16 and 8 | 16 and 8 | `test-dma` |
 | `make ci` from a clean clone on eight cores | at most 90 CPU-minutes (user plus system), within 120 minutes of wall time | 79 CPU-minutes (4,497 s user, 258 s system) and 15 minutes of wall time (919 s), empty HOME; 3,661 verdicts passed, 13 failed (the 13 listed known failures) | `.ci/run` |
@@ -886,12 +898,6 @@ Each line is a failing test, a missed target or a feature not built yet.
   `qm_cpl_kept_then_flr`), and at the ports by `meet_cpl_kept_flr` in
   `test-top-one-engine`, which sweeps the falling enable over 16 cycles
   around the completion's hand-over so that one run in three keeps it.
-- The status of a completion under tamper relies on the memory master
-  raising `data_ready` of the completion write only once its AW request is
-  valid at the port, which `msl_dma_wr_align` does. The queue manager holds
-  the status word from the cycle after it sees `data_ready`. No assertion
-  checks that order, and the top-level `tamper_sweep` test covers it only
-  through its outcome.
 - Random initial state in Verilator 5.052 gives every entry of an unpacked
   array the same value (seen on a 256-entry array at two seeds), so a read
   of the wrong unwritten entry of such an array returns the same value as
