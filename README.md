@@ -389,11 +389,34 @@ from the unit and root-of-trust benches only.
 `rtl/top` is not held to the threshold: `msl_pke` holds instances and one
 continuous assignment, and Verilator counts no point in it. Modules under
 90 % on their own are `msl_mmul_csa` (two functions that only size a
-parameter) and the type classes `msl_mmul_beat` and `msl_mmul_slot`, whose
-points cannot be reached in simulation and are counted as missed, and
-`msl_dispatch_decode`, `msl_rot_unload_wr`, `msl_qm_cpl` and `msl_dma_split`,
-whose missed arms (in `build/cov/missed.txt`) have not been examined one by
-one.
+parameter), the type classes `msl_mmul_beat` and `msl_mmul_slot`, and
+`msl_dma_split`, whose one missed arm is tied off in both instances.
+
+### Points not reached
+
+Every point of the host and engine units that the tests leave unreached
+was examined against the RTL, and none of those below can be reached by a
+legal stimulus at the unit's ports. Default arms of state machines whose
+every encoding is named, or whose reset and arms only load named states,
+are left out of the table: `msl_dispatch_stage` (14 states),
+`msl_dispatch_decode` (6), `msl_dispatch_ctx` (12), `msl_dispatch_unload`
+(9), `msl_keystore` (`fn_state`, 4 in two bits), `msl_qm_cpl` (8 in three
+bits), `msl_qm_fetch` (5), `msl_regs_qblock` (the register index, 8 in
+three bits) and `msl_seq` (the job state, 5).
+
+| point | why no test reaches it |
+|---|---|
+| `msl_dispatch.sv`, engine score saturation | The score is at most the running program's remaining cycles plus one waiting job, twice the longest program (2 × 1,577,500 cycles), which stays below 2^22 - 1. |
+| `msl_dispatch_stage.sv`, copy request refused | The stager is the key store's only copy client and asks again at least three cycles after the last row of its previous copy, so `cp_ready` is high in every request cycle. |
+| `msl_dispatch_decode.sv`, reservation refused with tamper low | The decoder is the only reserver, and a slot that the checks found neither VALID nor LOADING cannot become either before the reservation, so a refusal comes with tamper high. |
+| `msl_dispatch_unload.sv`, read pipeline busy at the finish | A job reaches the finish step either with no row read or at least three cycles after the read of its last row, so the two-stage read pipeline is empty there. |
+| `msl_dispatch_pkg.sv`, `supported_pairs()` | Only sets the constant `SUPPORTED_PAIRS`, so it runs at elaboration. |
+| `msl_dma_split.sv`, drop while busy | Both instances (`msl_dma_rd`, `msl_dma_wr`) tie `drop` to 0. |
+| `msl_seq.sv`, start in the done cycle | The dispatcher lowers `ctx_ready` the cycle after a start and raises it only after the context is unloaded, zeroized and staged again, so no context is ready in its own done cycle. |
+| `msl_mmul_issue.sv`, window row wrap | The window base moves one word per iteration, a product has as many iterations as words, and every ring holds at least two words more than its slot's largest product. |
+| `msl_mmul_drain.sv`, row in flight while the spare moves out | A full spare comes with a full output register, and a row is read only when fewer than two are held. |
+| `msl_mmul_csa.sv`, five points | `reduce_once` and `level_count` only size `LEVELS` at elaboration. |
+| `msl_mmul_pkg.sv`, two class lines | `msl_mmul_beat` and `msl_mmul_slot` are virtual classes whose types alone are used. |
 
 ### Exclusions
 
