@@ -1,7 +1,7 @@
 # NIST-curve verify, key generation, ECDH and KEY_LOAD programs at the engine ports against OpenSSL
 ENGINE_EC_DIR := $(BUILD)/engine_ec
 ENGINE_EC_SEED ?= 1
-# P-521 runs in its own target: its edge set alone simulates about 26 million cycles
+# P-521 runs in its own target: its edge set and random jobs simulate about 32 million cycles
 ENGINE_EC_SIZES ?= p256,p384
 # Every edge value at P-256. P-384 takes the short set, the off-curve refusals and the zero-s sign.
 ENGINE_EC_EDGE_SIZES ?= p256

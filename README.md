@@ -467,7 +467,7 @@ each with its reason there.
 | P-384 sign, verify, key generation and ECDH with every edge value and one random key, start to done | zero spread | 260,000, 200,000, 190,000 and 190,000 cycles, spread 0 over 10, 16, 10 and 13 jobs | `test-engine-ec-p384` |
 | P-521 sign, verify, key generation and ECDH with the edge values and one random key, start to done | zero spread | 600,000, 900,000, 530,000 and 530,000 cycles, spread 0 over 10, 16, 9 and 13 jobs | `test-engine-ec-p521` |
 | P-256 verify, key generation and ECDH over 64 random keys and the edge values | zero spread | 78,000, 44,000 and 86,000 cycles, spread 0 over 142, 73 and 77 jobs | `test-engine-ec-sweep ENGINE_EC_SWEEP_SIZES=p256` |
-| P-384 sign, verify, key generation and ECDH over 64 random keys and the edge values | zero spread | 260,000, 200,000, 190,000 and 190,000 cycles, spread 0 over 73, 142, 72 and 76 jobs, on the tree before the multiplier's RAM rows | `test-engine-ec-sweep ENGINE_EC_SWEEP_SIZES=p384` |
+| P-384 sign, verify, key generation and ECDH over 64 random keys and the edge values | zero spread | 260,000, 200,000, 190,000 and 190,000 cycles, spread 0 over 73, 142, 73 and 76 jobs | `test-engine-ec-sweep ENGINE_EC_SWEEP_SIZES=p384` |
 | X25519, start to done, one engine | zero spread | 115,000 cycles, spread 0 over 13 jobs (end of work 111,638) | `test-engine-x25519` |
 | X25519 over 64 random keys and the edge values | zero spread | 115,000 cycles, spread 0 over 104 jobs (end of work 111,638 in each) | `test-engine-x25519-sweep` |
 | P-256 sign at the ports, first operand read to first result write | at most 60,000 cycles, zero spread | 50,035 cycles (50,251 doorbell to completion), spread 0 over 6 jobs (the keys 1 and n - 1, the nonces 1 and n - 1, 2 random keys) | `test-top-one-engine` (ctime) |
@@ -773,8 +773,12 @@ Each line is a failing test, a missed target or a feature not built yet.
   jobs, refused keys and one CRT sign, each within its padded length), and
   the P-521 programs pass one random key each with the short edge set (the
   engine bench with `+sizes=p521 +edge_sizes=p256`, 182 CPU-seconds). The
-  64-key sweeps of the engine benches and the P-521 edge set were not run
-  after it.
+  64-key sweeps of the sign, NIST-curve and X25519 benches at P-256 and
+  P-384, the P-384 and P-521 edge sets and the RSA edge values at 2,048 and
+  3,072 bits ran after it on this tree and pass with every job at its
+  program's length (Measured figures). The 64-key sweep at P-521 (about 250
+  million cycles) and `test-engine-rsa-long` (about 177 million) were not
+  run after it.
 - Timing at 2.5 ns is not met in the unplaced netlists (table above).
   Routed in detail, `msl_entropy`, `msl_mmul_lane` and `msl_rot_stage_rd`
   meet it, and globally routed, `msl_dma`, `msl_seq` and `msl_scalar` do.
@@ -959,10 +963,12 @@ Each line is a failing test, a missed target or a feature not built yet.
   signs alone. A run with the long jobs rung between the signs has not
   been made.
 - The P-384 and P-521 programs use subroutines to fit the ROM and are slower
-  than the P-256 ones. The P-384 lengths have about 4 % margin over the
-  measured end of work. P-521 runs at the engine level only in
-  `test-engine-ec-p521`, outside CI, because its edge set simulates about
-  26 million cycles.
+  than the P-256 ones. The P-384 verify, key generation and ECDH lengths
+  have about 3 % margin over the latest end of work measured over 64 keys
+  and the edge values (193,805, 184,251 and 184,317 cycles), and the sign
+  22 % (213,050). P-521 runs at the engine level only in
+  `test-engine-ec-p521`, outside CI, because its edge set and random jobs
+  simulate about 32 million cycles.
 - The RSA verify-after-sign and RSA_PUBLIC use e's whole 4-byte field (16
   two-bit windows), not e's bit length.
 - Z^-1 in the sign program and the Z0 inverse of X25519 are not blinded.
@@ -1000,9 +1006,11 @@ Each line is a failing test, a missed target or a feature not built yet.
   tree of this landing, one test at a time. P-384 sign and ECDH ran with 8
   random keys instead of 64, and P-521 sign, ECDH and keygen with the edge
   values alone. The full P-384 sign and ECDH sweeps, the P-521 sweeps, an
-  RSA-4096 sign sweep, and the other tests of the list were not run on this
-  tree. Nor were `test-engine-ec-sweep`, `test-engine-ec-p384` and
-  `test-engine-ec-p521`.
+  RSA-4096 sign sweep, and the other tests of the list were not run at the
+  ports on this tree. At the engine ports `test-engine-ec-p384`,
+  `test-engine-ec-p521` and `test-engine-ec-sweep` at P-256 and P-384 ran
+  on this tree and pass; `test-engine-ec-sweep` at P-521 and
+  `test-engine-rsa-long` did not run.
 - Mixed traffic with RSA signs is measured with at most two of the four
   engines held by RSA, because the long queues have a queue cap of 1. A run
   in which RSA signs can take every engine has not been made, nor one at
