@@ -2,8 +2,9 @@
 module msl_dma_formal
   import msl_pkg::*;
 #(
-    parameter bit READS  = 1'b1,  // the other path stays idle when one is off
-    parameter bit WRITES = 1'b1
+    parameter bit READS = 1'b1,  // the other path stays idle when one is off
+    parameter bit WRITES = 1'b1,
+    parameter bit STRENGTHEN = 1'b0  // invariants for the unbounded proofs, off in the bounded runs
 ) (
     input logic clk,
 
@@ -423,21 +424,42 @@ module msl_dma_formal
   end
 
   // WRITE ANSWERS
-  logic [4:0] wr_open[2][NUM_IDS];
+  // The DMA drops the pending response of a result write whose function is being reset, at its
+  // last B or from the response register, so a drop closes the request as an answer does.
+  logic    [4:0] wr_open     [2][NUM_IDS];
+  logic          rsp_dropped;
+  axi_id_t       rsp_drop_id;
+
+  always_comb begin
+    rsp_dropped = 1'b0;
+    rsp_drop_id = u_dma.u_wr.u_resp.b_id;
+    if (u_dma.u_wr.u_resp.b_take && u_dma.u_wr.u_resp.head.last &&
+        u_dma.u_wr.u_resp.head.port == msl_dma_pkg::PORT_DISPATCH && !u_dma.u_wr.u_resp.answer) begin
+      rsp_dropped = 1'b1;
+    end else if (u_dma.u_wr.u_resp.rsp_valid[msl_dma_pkg::PORT_DISPATCH] && !unload_wr.rsp_ready &&
+                 reset_hits(
+            u_dma.u_wr.u_resp.rsp_func[msl_dma_pkg::PORT_DISPATCH]
+        )) begin
+      rsp_dropped = 1'b1;
+      rsp_drop_id = unload_wr.rsp_id;
+    end
+  end
 
   for (genvar port = 0; port < 2; port++) begin : g_wr_port
     for (genvar id = 0; id < NUM_IDS; id++) begin : g_wr_id
       logic taken;
       logic answered;
+      logic closed;
 
       assign taken = wr_take[port] && (wr_take_id[port] == axi_id_t'(id));
       assign answered = (port == 0) ?
           (cpl_wr.rsp_valid && cpl_wr.rsp_ready && cpl_wr.rsp_id == axi_id_t'(id)) :
           (unload_wr.rsp_valid && unload_wr.rsp_ready && unload_wr.rsp_id == axi_id_t'(id));
+      assign closed = answered || (port == 1 && rsp_dropped && rsp_drop_id == axi_id_t'(id));
 
       always_ff @(posedge clk) begin
         if (!rst_n) wr_open[port][id] <= '0;
-        else wr_open[port][id] <= wr_open[port][id] + 5'(taken) - 5'(answered);
+        else wr_open[port][id] <= wr_open[port][id] + 5'(taken) - 5'(closed);
       end
 
       always_comb begin
@@ -486,6 +508,162 @@ module msl_dma_formal
       writes_bounded : assert (writes_open <= 6'(AXI_MAX_WRITES));
       if (word_out[0]) read_port_of_id : assert (word_id[0] == AXI_ID_QM);
       if (word_out[1]) read_port_of_id_stage : assert (word_id[1] != AXI_ID_QM);
+    end
+  end
+
+  // INVARIANTS
+  // Each ties the harness's view of the traffic to the DMA's own counters and queues, so that
+  // induction starts from states the DMA can reach. They are asserted and proved like the rest.
+  if (STRENGTHEN) begin : g_invariants
+    localparam int unsigned WR_PTR_BITS = $clog2(msl_dma_pkg::WR_ID_DEPTH);
+
+    // Sums are wide enough that no state of their terms wraps them
+    logic [7:0] aw_queued[NUM_IDS];  // AW taken, last W beat not yet taken
+    logic [7:0] wr_bursts[NUM_IDS];  // bursts of an ID from AW load to B take
+    logic [7:0] wr_requests[2][NUM_IDS];  // requests of a port and ID awaiting their response
+    logic [7:0] wr_in_flight;
+    logic [7:0] wr_unformed;
+    logic [7:0] owed_total;
+
+    always_comb begin
+      owed_total   = '0;
+      wr_in_flight = '0;
+      for (int id = 0; id < NUM_IDS; id++) begin
+        aw_queued[id] = '0;
+        for (int slot = 0; slot < SLAVE_WRITES; slot++) begin
+          if (4'(slot) < aw_count && aw_ids[3'(aw_head+3'(slot))] == axi_id_t'(id)) begin
+            aw_queued[id] = aw_queued[id] + 8'd1;
+          end
+        end
+        wr_bursts[id] = 8'(u_dma.u_wr.aw_pending && m_axi_awid == axi_id_t'(id)) + aw_queued[id] +
+            8'(b_owed[id]) +
+            8'(u_dma.u_wr.u_resp.b_valid && u_dma.u_wr.u_resp.b_id == axi_id_t'(id));
+        owed_total = owed_total + 8'(b_owed[id]);
+        wr_in_flight = wr_in_flight + 8'(u_dma.u_wr.u_resp.count[id]);
+        for (int port = 0; port < 2; port++) begin
+          wr_requests[port][id] = 8'(u_dma.u_wr.split_busy && u_dma.u_wr.split_tag.port == 1'(port) &&
+                                     u_dma.u_wr.split_tag.id == axi_id_t'(id)) +
+              8'(u_dma.u_wr.u_resp.rsp_valid[port] && u_dma.u_wr.u_resp.rsp_id[port] == axi_id_t'(id));
+          for (int slot = 0; slot < msl_dma_pkg::WR_ID_DEPTH; slot++) begin
+            if (u_dma.u_wr.u_resp.occupied[id][slot] && u_dma.u_wr.u_resp.entries[id][slot].last &&
+                u_dma.u_wr.u_resp.entries[id][slot].port == 1'(port)) begin
+              wr_requests[port][id] = wr_requests[port][id] + 8'd1;
+            end
+          end
+        end
+      end
+      wr_unformed = 8'(u_dma.u_wr.u_bursts.count) + 8'(u_dma.u_wr.u_align.record_valid) +
+          8'(u_dma.u_wr.u_align.formed_valid && u_dma.u_wr.u_align.formed_last) +
+          8'(u_dma.u_wr.u_align.w_pending && m_axi_wlast);
+    end
+
+    for (genvar port = 0; port < 2; port++) begin : g_wr_port_invariant
+      always_comb begin
+        if (rst_n) begin
+          wr_held_copy : assert (wr_held[port] == u_dma.u_wr.held[port]);
+          if (wr_held[port]) begin
+            wr_copy_fields :
+            assert (u_dma.u_wr.held_addr[port] == wr_addr_prev[port] &&
+                                     u_dma.u_wr.held_bytes[port] == wr_bytes_prev[port] &&
+                                     u_dma.u_wr.held_func[port] == wr_func_prev[port] &&
+                                     u_dma.u_wr.held_raw[port] == wr_raw_prev[port]);
+          end
+        end
+      end
+
+      for (genvar id = 0; id < NUM_IDS; id++) begin : g_id
+        always_comb begin
+          if (rst_n) wr_open_requests : assert (8'(wr_open[port][id]) == wr_requests[port][id]);
+        end
+      end
+    end
+
+    for (genvar id = 0; id < NUM_IDS; id++) begin : g_wr_id_invariant
+      always_comb begin
+        if (rst_n) begin
+          wr_id_queue :
+          assert (u_dma.u_wr.u_resp.count[id] <= 3'(msl_dma_pkg::WR_ID_DEPTH) &&
+                                u_dma.u_wr.u_resp.wr_ptr[id] == u_dma.u_wr.u_resp.rd_ptr[id] +
+                                WR_PTR_BITS'(u_dma.u_wr.u_resp.count[id]));
+          wr_id_bursts : assert (8'(u_dma.u_wr.u_resp.count[id]) == wr_bursts[id]);
+        end
+      end
+
+      for (genvar slot = 0; slot < msl_dma_pkg::WR_ID_DEPTH; slot++) begin : g_slot
+        logic [WR_PTR_BITS-1:0] distance;  // from the head of the queue
+
+        assign distance = WR_PTR_BITS'(slot) - u_dma.u_wr.u_resp.rd_ptr[id];
+
+        always_comb begin
+          if (rst_n) begin
+            wr_id_occupied :
+            assert (u_dma.u_wr.u_resp.occupied[id][slot] ==
+                                     (3'(distance) < u_dma.u_wr.u_resp.count[id]));
+            if (u_dma.u_wr.u_resp.occupied[id][slot]) begin
+              wr_entry_port_of_id : assert (u_dma.u_wr.u_resp.entries[id][slot].port == (id != 0));
+            end
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        if (wr_held[0]) wr_copy_id_qm : assert (u_dma.u_wr.held_id[0] == AXI_ID_QM);
+        if (wr_held[1]) wr_copy_id : assert (u_dma.u_wr.held_id[1] == wr_id_prev);
+        if (u_dma.u_wr.split_busy) begin
+          wr_split_port_of_id :
+          assert (u_dma.u_wr.split_tag.port == (u_dma.u_wr.split_tag.id != 0));
+        end
+        wr_outstanding_sum : assert (8'(u_dma.u_wr.outstanding) == wr_in_flight);
+        wr_outstanding_max : assert (u_dma.u_wr.outstanding <= 4'(AXI_MAX_WRITES));
+        wr_slave_queue : assert (aw_count <= 4'(SLAVE_WRITES) && aw_tail == aw_head + 3'(aw_count));
+        writes_open_sum : assert (8'(writes_open) == 8'(aw_count) + owed_total);
+        wr_unformed_bursts : assert (8'(u_dma.u_wr.aw_pending) + 8'(aw_count) == wr_unformed);
+        wr_record_queue :
+        assert (u_dma.u_wr.u_bursts.count <= 4'(AXI_MAX_WRITES) &&
+                                  u_dma.u_wr.u_bursts.wr_ptr ==
+                                  u_dma.u_wr.u_bursts.rd_ptr + 3'(u_dma.u_wr.u_bursts.count));
+        if (u_dma.u_wr.u_resp.rsp_valid[0]) wr_rsp_id_qm : assert (cpl_wr.rsp_id == AXI_ID_QM);
+        if (u_dma.u_wr.u_resp.rsp_valid[1]) wr_rsp_id : assert (unload_wr.rsp_id != AXI_ID_QM);
+      end
+    end
+
+    // An idle path holds nothing
+    always_comb begin
+      if (rst_n && !READS) begin
+        rd_idle :
+        assert (rd_held == '0 && u_dma.u_rd.held == '0 && !u_dma.u_rd.split_busy &&
+                          !u_dma.u_rd.ar_pending && u_dma.u_rd.outstanding == '0 &&
+                          !u_dma.u_rd.u_align.beat_valid && !u_dma.u_rd.u_align.beat_record_valid &&
+                          !u_dma.u_rd.u_align.pair_valid && u_dma.u_rd.g_out[0].u_out.count == '0 &&
+                          u_dma.u_rd.g_out[1].u_out.count == '0 && reads_open == '0 && blocked == '0);
+      end
+      if (rst_n && !WRITES) begin
+        wr_idle :
+        assert (wr_held == '0 && u_dma.u_wr.held == '0 && !u_dma.u_wr.split_busy &&
+                          !u_dma.u_wr.aw_pending && u_dma.u_wr.outstanding == '0 &&
+                          u_dma.u_wr.u_bursts.count == '0 && !u_dma.u_wr.u_align.record_valid &&
+                          !u_dma.u_wr.u_align.formed_valid && !u_dma.u_wr.u_align.w_pending &&
+                          !u_dma.u_wr.u_resp.b_valid && u_dma.u_wr.u_resp.rsp_valid == '0 &&
+                          aw_count == '0 && writes_open == '0);
+      end
+    end
+
+    for (genvar id = 0; id < NUM_IDS; id++) begin : g_idle_id
+      always_comb begin
+        if (rst_n && !READS) begin
+          rd_idle_id :
+          assert (u_dma.u_rd.u_track.count[id] == '0 &&
+                               u_dma.u_rd.u_track.open_reqs[id] == '0 && rd_open[id] == '0 &&
+                               ar_count[id] == '0);
+        end
+        if (rst_n && !WRITES) begin
+          wr_idle_id :
+          assert (u_dma.u_wr.u_resp.count[id] == '0 && b_owed[id] == '0 &&
+                               wr_open[0][id] == '0 && wr_open[1][id] == '0);
+        end
+      end
     end
   end
 

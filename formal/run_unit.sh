@@ -42,7 +42,9 @@ if [ $status -eq 124 ] || grep -q -E "DONE \(TIMEOUT|Reached TIMEOUT" "$dir/$job
 fi
 if [ $status -eq 0 ] && grep -q "DONE (PASS" "$dir/$job.log"; then
   if [ "$mode" = prove ]; then
-    echo "TEST $name PASS every property holds in every reachable state (abc pdr), $seconds s wall, $cpu s CPU"
+    engine=$(sed -n "s/^$task: \(.*\)$/\1/p" formal/units.sby | grep -v "^mode")
+    if [ "$engine" = "abc pdr" ]; then how="abc pdr"; else how="$engine, induction of length $depth"; fi
+    echo "TEST $name PASS every property holds in every reachable state ($how), $seconds s wall, $cpu s CPU"
   elif [ "$mode" = cover ]; then
     steps=$(sed -n 's/.*Reached cover statement in step \([0-9]*\) at [^:]*: \(.*\)$/\2 at \1/p' "$dir/$job.log" \
       | sort -u | paste -sd, - | sed 's/,/, /g')

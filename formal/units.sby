@@ -8,6 +8,7 @@ qm_progress_prove qm_progress prove
 dma_rd_bmc dma_rd bmc
 dma_wr_bmc dma_wr bmc
 dma_prove dma prove
+dma_wr_induct dma_wr induct
 keystore_bmc3 keystore bmc3
 keystore_cover keystore cover
 keystore_deep_bmc3 keystore_deep bmc3
@@ -31,6 +32,7 @@ qm_progress_bmc: depth 20
 qm_progress_cover: depth 20
 dma_rd_bmc: depth 11
 dma_wr_bmc: depth 16
+dma_wr_induct: depth 1
 keystore_bmc3: depth 32
 keystore_cover: depth 32
 keystore_deep_bmc3: depth 41
@@ -46,6 +48,7 @@ dispatch_deep_cover: depth 18
 bmc3: mode bmc
 bitwuzla_bmc: mode bmc
 prove: mode prove
+induct: mode prove
 cover: mode cover
 
 [engines]
@@ -54,6 +57,7 @@ bmc: smtbmc yices
 bitwuzla_bmc: smtbmc bitwuzla
 cover: smtbmc yices
 prove: abc pdr
+induct: smtbmc bitwuzla
 
 [script]
 qm: read_rtlil qm_model.il
