@@ -4,7 +4,14 @@ module msl_dma_formal
 #(
     parameter bit READS = 1'b1,  // the other path stays idle when one is off
     parameter bit WRITES = 1'b1,
-    parameter bit STRENGTHEN = 1'b0  // invariants for the unbounded proofs, off in the bounded runs
+    parameter bit STRENGTHEN = 1'b0,  // invariants for the unbounded proofs, off in the bounded runs
+    parameter bit RESPONSE = 1'b0,  // no resets, prompt clients and memory, write response bound
+    parameter int unsigned MEM_WAIT = 2,  // cycles the memory may wait on each handshake
+    parameter int unsigned RESPONSE_BOUND = 40,  // cycles from a write's take to its response
+    parameter int unsigned RESPONSE_BYTES = 16,  // largest write of the response run
+    parameter int unsigned RESPONSE_WRITES = 3,  // writes taken in the response run
+    parameter bit READ_ONCE = 1'b0,  // one read with a prompt memory and client, and its end bound
+    parameter int unsigned READ_BOUND = 16  // cycles from the read's take to its last word
 ) (
     input logic clk,
 
@@ -44,7 +51,10 @@ module msl_dma_formal
     input logic          w_ready,
     input logic          b_offer,
     input axi_id_t       b_id,
-    input logic    [1:0] b_resp
+    input logic    [1:0] b_resp,
+
+    // PICK OF THE WRITE WHOSE RESPONSE IS TIMED
+    input logic watch_pick
 );
 
   localparam int unsigned NUM_IDS = 1 << AXI_ID_BITS;
@@ -382,6 +392,47 @@ module msl_dma_formal
     end
   end
 
+  // ONE READ
+  // A lone read of any size, address and order has its last word delivered within the bound.
+  if (READ_ONCE) begin : g_read_once
+    logic          read_taken;
+    logic          read_open;
+    axi_id_t       read_id;
+    logic    [7:0] read_age;
+    logic          read_port;
+    logic          take_port;
+
+    assign take_port = rd_take[1];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        read_taken <= 1'b0;
+        read_open  <= 1'b0;
+      end else if (rd_take != '0) begin
+        read_taken <= 1'b1;
+        read_open <= 1'b1;
+        read_id <= rd_take_id[take_port];
+        read_port <= take_port;
+        read_age <= 8'd1;
+      end else if (read_open) begin
+        if (word_out[read_port] && word_last[read_port]) read_open <= 1'b0;
+        read_age <= read_age + 8'd1;
+      end
+    end
+
+    always_comb begin
+      assume (!reset_valid && !rd_void_valid && rd_data_ready == 2'b11);
+      assume (ar_ready && r_offer && r_id == read_id);
+      if (read_taken) assume (rd_req_valid == '0);
+      if (rst_n) begin
+        read_ends_in_time : assert (!read_open || read_age <= 8'(READ_BOUND));
+        read_ends_at_bound :
+        cover (read_open && word_out[read_port] && word_last[read_port] &&
+                                    read_age == 8'(READ_BOUND));
+      end
+    end
+  end
+
   // AXI WRITE SLAVE
   // W beats follow the AW order, and a B is owed once a burst's last beat is taken
   axi_id_t       aw_ids      [SLAVE_WRITES];
@@ -468,6 +519,91 @@ module msl_dma_formal
     end
   end
 
+  // WRITE RESPONSE BOUND
+  // Any one accepted write may be picked, and the responses of its port and ID are counted until
+  // its own, because one ID's responses come in request order.
+  if (RESPONSE) begin : g_response
+    logic    [3:0] aw_wait;
+    logic    [3:0] w_wait;
+    logic    [3:0] b_wait;
+    logic          b_hold;
+    logic    [2:0] b_head;  // oldest burst in aw_ids whose last W beat was taken
+    logic    [7:0] owed_total;
+    logic          watching;
+    logic          watch_port;
+    axi_id_t       watch_id;
+    logic    [4:0] watch_ahead;  // responses of the same port and ID before the picked one
+    logic    [7:0] watch_age;
+    logic          watch_answered;
+    logic          watch_start;
+    logic          start_port;
+    logic    [3:0] writes_taken;
+
+    always_comb begin
+      owed_total = '0;
+      for (int id = 0; id < NUM_IDS; id++) owed_total = owed_total + 8'(b_owed[id]);
+    end
+
+    assign start_port = wr_take[1];
+    assign watch_start = !watching && watch_pick && (wr_take != '0);
+    assign watch_answered = watching && ((watch_port == 1'b0) ?
+        (cpl_wr.rsp_valid && cpl_wr.rsp_ready && cpl_wr.rsp_id == watch_id) :
+        (unload_wr.rsp_valid && unload_wr.rsp_ready && unload_wr.rsp_id == watch_id));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        aw_wait <= '0;
+        w_wait <= '0;
+        b_wait <= '0;
+        b_hold <= 1'b0;
+        b_head <= '0;
+        watching <= 1'b0;
+        writes_taken <= '0;
+      end else begin
+        writes_taken <= writes_taken + 4'(wr_take[0]) + 4'(wr_take[1]);
+        aw_wait <= (m_axi_awvalid && !aw_ready) ? aw_wait + 4'd1 : 4'd0;
+        w_wait <= (m_axi_wvalid && aw_count != '0 && !w_ready) ? w_wait + 4'd1 : 4'd0;
+        b_wait <= (owed_total != '0 && !m_axi_bvalid) ? b_wait + 4'd1 : 4'd0;
+        b_hold <= m_axi_bvalid && !m_axi_bready;
+        if (b_take) b_head <= b_head + 3'd1;
+        if (watch_start) begin
+          watching <= 1'b1;
+          watch_port <= start_port;
+          watch_id <= wr_take_id[start_port];
+          watch_ahead <= wr_open[start_port][wr_take_id[start_port]];
+          watch_age <= 8'd1;
+        end else if (watching) begin
+          if (watch_answered && watch_ahead == '0) watching <= 1'b0;
+          if (watch_answered) watch_ahead <= watch_ahead - 5'd1;
+          watch_age <= watch_age + 8'd1;
+        end
+      end
+    end
+
+    // Clients and memory
+    always_comb begin
+      assume (!reset_valid);
+      assume (wr_rsp_ready == 2'b11);
+      for (int port = 0; port < 2; port++) begin
+        if (wr_words_owed[port] != '0) assume (wr_data_valid[port]);
+        assume (wr_req_bytes[port] <= field_bytes_t'(RESPONSE_BYTES));
+      end
+      if (writes_taken == 4'(RESPONSE_WRITES)) assume (wr_req_valid == '0);
+      if (m_axi_awvalid && aw_wait >= 4'(MEM_WAIT)) assume (aw_ready);
+      if (m_axi_wvalid && aw_count != '0 && w_wait >= 4'(MEM_WAIT)) assume (w_ready);
+      if (b_offer) assume (b_id == aw_ids[b_head]);
+      if (b_hold || (owed_total != '0 && b_wait >= 4'(MEM_WAIT))) assume (b_offer);
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        write_answered_in_time : assert (!watching || watch_age <= 8'(RESPONSE_BOUND));
+        write_answered_at_bound :
+        cover (watch_answered && watch_ahead == '0 && watch_age == 8'(RESPONSE_BOUND));
+      end
+    end
+  end
+
   // OUTSTANDING BURSTS
   logic [5:0] reads_open;
   logic [5:0] writes_open;
@@ -515,117 +651,355 @@ module msl_dma_formal
   // Each ties the harness's view of the traffic to the DMA's own counters and queues, so that
   // induction starts from states the DMA can reach. They are asserted and proved like the rest.
   if (STRENGTHEN) begin : g_invariants
-    localparam int unsigned WR_PTR_BITS = $clog2(msl_dma_pkg::WR_ID_DEPTH);
+    if (WRITES) begin : g_write
+      localparam int unsigned WR_PTR_BITS = $clog2(msl_dma_pkg::WR_ID_DEPTH);
 
-    // Sums are wide enough that no state of their terms wraps them
-    logic [7:0] aw_queued[NUM_IDS];  // AW taken, last W beat not yet taken
-    logic [7:0] wr_bursts[NUM_IDS];  // bursts of an ID from AW load to B take
-    logic [7:0] wr_requests[2][NUM_IDS];  // requests of a port and ID awaiting their response
-    logic [7:0] wr_in_flight;
-    logic [7:0] wr_unformed;
-    logic [7:0] owed_total;
+      // Sums are wide enough that no state of their terms wraps them
+      logic [7:0] aw_queued[NUM_IDS];  // AW taken, last W beat not yet taken
+      logic [7:0] wr_bursts[NUM_IDS];  // bursts of an ID from AW load to B take
+      logic [7:0] wr_requests[2][NUM_IDS];  // requests of a port and ID awaiting their response
+      logic [7:0] wr_in_flight;
+      logic [7:0] wr_unformed;
+      logic [7:0] owed_total;
 
-    always_comb begin
-      owed_total   = '0;
-      wr_in_flight = '0;
-      for (int id = 0; id < NUM_IDS; id++) begin
-        aw_queued[id] = '0;
-        for (int slot = 0; slot < SLAVE_WRITES; slot++) begin
-          if (4'(slot) < aw_count && aw_ids[3'(aw_head+3'(slot))] == axi_id_t'(id)) begin
-            aw_queued[id] = aw_queued[id] + 8'd1;
+      always_comb begin
+        owed_total   = '0;
+        wr_in_flight = '0;
+        for (int id = 0; id < NUM_IDS; id++) begin
+          aw_queued[id] = '0;
+          for (int slot = 0; slot < SLAVE_WRITES; slot++) begin
+            if (4'(slot) < aw_count && aw_ids[3'(aw_head+3'(slot))] == axi_id_t'(id)) begin
+              aw_queued[id] = aw_queued[id] + 8'd1;
+            end
           end
-        end
-        wr_bursts[id] = 8'(u_dma.u_wr.aw_pending && m_axi_awid == axi_id_t'(id)) + aw_queued[id] +
+          wr_bursts[id] = 8'(u_dma.u_wr.aw_pending && m_axi_awid == axi_id_t'(id)) + aw_queued[id] +
             8'(b_owed[id]) +
             8'(u_dma.u_wr.u_resp.b_valid && u_dma.u_wr.u_resp.b_id == axi_id_t'(id));
-        owed_total = owed_total + 8'(b_owed[id]);
-        wr_in_flight = wr_in_flight + 8'(u_dma.u_wr.u_resp.count[id]);
-        for (int port = 0; port < 2; port++) begin
-          wr_requests[port][id] = 8'(u_dma.u_wr.split_busy && u_dma.u_wr.split_tag.port == 1'(port) &&
+          owed_total = owed_total + 8'(b_owed[id]);
+          wr_in_flight = wr_in_flight + 8'(u_dma.u_wr.u_resp.count[id]);
+          for (int port = 0; port < 2; port++) begin
+            wr_requests[port][id] = 8'(u_dma.u_wr.split_busy && u_dma.u_wr.split_tag.port == 1'(port) &&
                                      u_dma.u_wr.split_tag.id == axi_id_t'(id)) +
               8'(u_dma.u_wr.u_resp.rsp_valid[port] && u_dma.u_wr.u_resp.rsp_id[port] == axi_id_t'(id));
-          for (int slot = 0; slot < msl_dma_pkg::WR_ID_DEPTH; slot++) begin
-            if (u_dma.u_wr.u_resp.occupied[id][slot] && u_dma.u_wr.u_resp.entries[id][slot].last &&
+            for (int slot = 0; slot < msl_dma_pkg::WR_ID_DEPTH; slot++) begin
+              if (u_dma.u_wr.u_resp.occupied[id][slot] && u_dma.u_wr.u_resp.entries[id][slot].last &&
                 u_dma.u_wr.u_resp.entries[id][slot].port == 1'(port)) begin
-              wr_requests[port][id] = wr_requests[port][id] + 8'd1;
+                wr_requests[port][id] = wr_requests[port][id] + 8'd1;
+              end
             end
           end
         end
-      end
-      wr_unformed = 8'(u_dma.u_wr.u_bursts.count) + 8'(u_dma.u_wr.u_align.record_valid) +
+        wr_unformed = 8'(u_dma.u_wr.u_bursts.count) + 8'(u_dma.u_wr.u_align.record_valid) +
           8'(u_dma.u_wr.u_align.formed_valid && u_dma.u_wr.u_align.formed_last) +
           8'(u_dma.u_wr.u_align.w_pending && m_axi_wlast);
-    end
+      end
 
-    for (genvar port = 0; port < 2; port++) begin : g_wr_port_invariant
-      always_comb begin
-        if (rst_n) begin
-          wr_held_copy : assert (wr_held[port] == u_dma.u_wr.held[port]);
-          if (wr_held[port]) begin
-            wr_copy_fields :
-            assert (u_dma.u_wr.held_addr[port] == wr_addr_prev[port] &&
+      for (genvar port = 0; port < 2; port++) begin : g_wr_port_invariant
+        always_comb begin
+          if (rst_n) begin
+            wr_held_copy : assert (wr_held[port] == u_dma.u_wr.held[port]);
+            if (wr_held[port]) begin
+              wr_copy_fields :
+              assert (u_dma.u_wr.held_addr[port] == wr_addr_prev[port] &&
                                      u_dma.u_wr.held_bytes[port] == wr_bytes_prev[port] &&
                                      u_dma.u_wr.held_func[port] == wr_func_prev[port] &&
                                      u_dma.u_wr.held_raw[port] == wr_raw_prev[port]);
+            end
+          end
+        end
+
+        for (genvar id = 0; id < NUM_IDS; id++) begin : g_id
+          always_comb begin
+            if (rst_n) wr_open_requests : assert (8'(wr_open[port][id]) == wr_requests[port][id]);
           end
         end
       end
 
-      for (genvar id = 0; id < NUM_IDS; id++) begin : g_id
-        always_comb begin
-          if (rst_n) wr_open_requests : assert (8'(wr_open[port][id]) == wr_requests[port][id]);
-        end
-      end
-    end
-
-    for (genvar id = 0; id < NUM_IDS; id++) begin : g_wr_id_invariant
-      always_comb begin
-        if (rst_n) begin
-          wr_id_queue :
-          assert (u_dma.u_wr.u_resp.count[id] <= 3'(msl_dma_pkg::WR_ID_DEPTH) &&
-                                u_dma.u_wr.u_resp.wr_ptr[id] == u_dma.u_wr.u_resp.rd_ptr[id] +
-                                WR_PTR_BITS'(u_dma.u_wr.u_resp.count[id]));
-          wr_id_bursts : assert (8'(u_dma.u_wr.u_resp.count[id]) == wr_bursts[id]);
-        end
-      end
-
-      for (genvar slot = 0; slot < msl_dma_pkg::WR_ID_DEPTH; slot++) begin : g_slot
-        logic [WR_PTR_BITS-1:0] distance;  // from the head of the queue
-
-        assign distance = WR_PTR_BITS'(slot) - u_dma.u_wr.u_resp.rd_ptr[id];
-
+      for (genvar id = 0; id < NUM_IDS; id++) begin : g_wr_id_invariant
         always_comb begin
           if (rst_n) begin
-            wr_id_occupied :
-            assert (u_dma.u_wr.u_resp.occupied[id][slot] ==
+            wr_id_queue :
+            assert (u_dma.u_wr.u_resp.count[id] <= 3'(msl_dma_pkg::WR_ID_DEPTH) &&
+                                u_dma.u_wr.u_resp.wr_ptr[id] == u_dma.u_wr.u_resp.rd_ptr[id] +
+                                WR_PTR_BITS'(u_dma.u_wr.u_resp.count[id]));
+            wr_id_bursts : assert (8'(u_dma.u_wr.u_resp.count[id]) == wr_bursts[id]);
+          end
+        end
+
+        for (genvar slot = 0; slot < msl_dma_pkg::WR_ID_DEPTH; slot++) begin : g_slot
+          logic [WR_PTR_BITS-1:0] distance;  // from the head of the queue
+
+          assign distance = WR_PTR_BITS'(slot) - u_dma.u_wr.u_resp.rd_ptr[id];
+
+          always_comb begin
+            if (rst_n) begin
+              wr_id_occupied :
+              assert (u_dma.u_wr.u_resp.occupied[id][slot] ==
                                      (3'(distance) < u_dma.u_wr.u_resp.count[id]));
-            if (u_dma.u_wr.u_resp.occupied[id][slot]) begin
-              wr_entry_port_of_id : assert (u_dma.u_wr.u_resp.entries[id][slot].port == (id != 0));
+              if (u_dma.u_wr.u_resp.occupied[id][slot]) begin
+                wr_entry_port_of_id :
+                assert (u_dma.u_wr.u_resp.entries[id][slot].port == (id != 0));
+              end
             end
           end
         end
       end
-    end
 
-    always_comb begin
-      if (rst_n) begin
-        if (wr_held[0]) wr_copy_id_qm : assert (u_dma.u_wr.held_id[0] == AXI_ID_QM);
-        if (wr_held[1]) wr_copy_id : assert (u_dma.u_wr.held_id[1] == wr_id_prev);
-        if (u_dma.u_wr.split_busy) begin
-          wr_split_port_of_id :
-          assert (u_dma.u_wr.split_tag.port == (u_dma.u_wr.split_tag.id != 0));
-        end
-        wr_outstanding_sum : assert (8'(u_dma.u_wr.outstanding) == wr_in_flight);
-        wr_outstanding_max : assert (u_dma.u_wr.outstanding <= 4'(AXI_MAX_WRITES));
-        wr_slave_queue : assert (aw_count <= 4'(SLAVE_WRITES) && aw_tail == aw_head + 3'(aw_count));
-        writes_open_sum : assert (8'(writes_open) == 8'(aw_count) + owed_total);
-        wr_unformed_bursts : assert (8'(u_dma.u_wr.aw_pending) + 8'(aw_count) == wr_unformed);
-        wr_record_queue :
-        assert (u_dma.u_wr.u_bursts.count <= 4'(AXI_MAX_WRITES) &&
+      always_comb begin
+        if (rst_n) begin
+          if (wr_held[0]) wr_copy_id_qm : assert (u_dma.u_wr.held_id[0] == AXI_ID_QM);
+          if (wr_held[1]) wr_copy_id : assert (u_dma.u_wr.held_id[1] == wr_id_prev);
+          if (u_dma.u_wr.split_busy) begin
+            wr_split_port_of_id :
+            assert (u_dma.u_wr.split_tag.port == (u_dma.u_wr.split_tag.id != 0));
+          end
+          wr_outstanding_sum : assert (8'(u_dma.u_wr.outstanding) == wr_in_flight);
+          wr_outstanding_max : assert (u_dma.u_wr.outstanding <= 4'(AXI_MAX_WRITES));
+          wr_slave_queue :
+          assert (aw_count <= 4'(SLAVE_WRITES) && aw_tail == aw_head + 3'(aw_count));
+          writes_open_sum : assert (8'(writes_open) == 8'(aw_count) + owed_total);
+          wr_unformed_bursts : assert (8'(u_dma.u_wr.aw_pending) + 8'(aw_count) == wr_unformed);
+          wr_record_queue :
+          assert (u_dma.u_wr.u_bursts.count <= 4'(AXI_MAX_WRITES) &&
                                   u_dma.u_wr.u_bursts.wr_ptr ==
                                   u_dma.u_wr.u_bursts.rd_ptr + 3'(u_dma.u_wr.u_bursts.count));
-        if (u_dma.u_wr.u_resp.rsp_valid[0]) wr_rsp_id_qm : assert (cpl_wr.rsp_id == AXI_ID_QM);
-        if (u_dma.u_wr.u_resp.rsp_valid[1]) wr_rsp_id : assert (unload_wr.rsp_id != AXI_ID_QM);
+          if (u_dma.u_wr.u_resp.rsp_valid[0]) wr_rsp_id_qm : assert (cpl_wr.rsp_id == AXI_ID_QM);
+          if (u_dma.u_wr.u_resp.rsp_valid[1]) wr_rsp_id : assert (unload_wr.rsp_id != AXI_ID_QM);
+        end
+      end
+    end
+
+    if (READS) begin : g_read
+      // READ PATH
+      // Beats still owed by the memory equal the beats the DMA still expects, an accepted request
+      // has exactly one last word (so it is either queued or its last word is on its way), and
+      // every word and queue entry of an ID follows the harness's view of that ID.
+      localparam int unsigned RD_PTR_BITS = $clog2(msl_dma_pkg::RD_ID_DEPTH);
+      localparam int unsigned OUT_DEPTH = 4;
+
+      logic [7:0] beats_owed[NUM_IDS];  // by the memory, as the slave and the AR path hold them
+      logic [7:0] beats_wanted[NUM_IDS];  // by the DMA's per-ID request queues
+      logic [7:0] lasts_out[NUM_IDS];  // last words formed and not yet delivered or dropped
+      logic [7:0] ar_total;
+      logic youngest_last[NUM_IDS];  // the youngest word of the ID on its way is a last word
+      logic words_out[NUM_IDS];  // some word of the ID is on its way
+
+      logic [7:0] out_lasts[2][NUM_IDS];
+      logic out_words[2][NUM_IDS];
+      logic out_youngest_last[2][NUM_IDS];
+
+      for (genvar port = 0; port < 2; port++) begin : g_out_view
+        always_comb begin
+          for (int id = 0; id < NUM_IDS; id++) begin
+            out_lasts[port][id] = '0;
+            out_words[port][id] = 1'b0;
+            out_youngest_last[port][id] = 1'b0;
+            for (int slot = 0; slot < OUT_DEPTH; slot++) begin
+              logic [1:0] place;
+              place = 2'(u_dma.u_rd.g_out[port].u_out.rd_ptr + 2'(slot));
+              if (3'(slot) < u_dma.u_rd.g_out[port].u_out.count &&
+                u_dma.u_rd.g_out[port].u_out.words[place].id == axi_id_t'(id)) begin
+                out_lasts[port][id] = out_lasts[port][id] +
+                  8'(u_dma.u_rd.g_out[port].u_out.words[place].last);
+                out_words[port][id] = 1'b1;
+                out_youngest_last[port][id] = u_dma.u_rd.g_out[port].u_out.words[place].last;
+              end
+            end
+          end
+        end
+      end
+
+      always_comb begin
+        ar_total = '0;
+        for (int id = 0; id < NUM_IDS; id++) begin
+          ar_total = ar_total + 8'(ar_count[id]);
+          beats_owed[id] = 8'(u_dma.u_rd.u_align.beat_valid && u_dma.u_rd.u_align.beat_id == axi_id_t'(id));
+          if (u_dma.u_rd.ar_pending && m_axi_arid == axi_id_t'(id)) begin
+            beats_owed[id] = beats_owed[id] + 8'(m_axi_arlen) + 8'd1;
+          end
+          if (u_dma.u_rd.split_busy && u_dma.u_rd.split_tag.id == axi_id_t'(id)) begin
+            beats_owed[id] = beats_owed[id] + 8'(u_dma.u_rd.u_split.beats_left);
+          end
+          for (int slot = 0; slot < SLAVE_DEPTH; slot++) begin
+            if (3'(slot) < ar_count[id]) begin
+              beats_owed[id] = beats_owed[id] + 8'(ar_len[id][2'(ar_head[id]+2'(slot))]) + 8'd1;
+            end
+          end
+          beats_owed[id]   = beats_owed[id] - 8'(r_beat[id]);
+          beats_wanted[id] = '0;
+          for (int slot = 0; slot < msl_dma_pkg::RD_ID_DEPTH; slot++) begin
+            if (3'(slot) < u_dma.u_rd.u_track.count[id]) begin
+              beats_wanted[id] = beats_wanted[id] + 8'(u_dma.u_rd.u_track.entries[id][
+                RD_PTR_BITS'(u_dma.u_rd.u_track.rd_ptr[id]+RD_PTR_BITS'(slot))].layout.beats);
+            end
+          end
+          beats_wanted[id] = beats_wanted[id] - 8'(u_dma.u_rd.u_align.beat_index[id]);
+
+          // Oldest to youngest: output buffer, pair, beat record
+          lasts_out[id] = '0;
+          words_out[id] = 1'b0;
+          youngest_last[id] = 1'b0;
+          for (int port = 0; port < 2; port++) begin
+            lasts_out[id] = lasts_out[id] + out_lasts[port][id];
+            if (out_words[port][id]) begin
+              words_out[id] = 1'b1;
+              youngest_last[id] = out_youngest_last[port][id];
+            end
+          end
+          if (u_dma.u_rd.u_align.pair_valid && u_dma.u_rd.u_align.pair.id == axi_id_t'(id) &&
+            u_dma.u_rd.u_align.pending != '0) begin
+            lasts_out[id] = lasts_out[id] +
+              8'((u_dma.u_rd.u_align.pending & u_dma.u_rd.u_align.pair.last) != '0);
+            words_out[id] = 1'b1;
+            youngest_last[id] = u_dma.u_rd.u_align.pending[1] ? u_dma.u_rd.u_align.pair.last[1] :
+              u_dma.u_rd.u_align.pair.last[0];
+          end
+          if (u_dma.u_rd.u_align.beat_record_valid &&
+            u_dma.u_rd.u_align.beat_record.id == axi_id_t'(id)) begin
+            lasts_out[id] = lasts_out[id] + 8'((u_dma.u_rd.u_align.beat_record.emit &
+                                              u_dma.u_rd.u_align.beat_record.last) != '0);
+            words_out[id] = 1'b1;
+            youngest_last[id] = u_dma.u_rd.u_align.beat_record.emit[1] ?
+              u_dma.u_rd.u_align.beat_record.last[1] : u_dma.u_rd.u_align.beat_record.last[0];
+          end
+        end
+      end
+
+      for (genvar port = 0; port < 2; port++) begin : g_rd_port_invariant
+        always_comb begin
+          if (rst_n) begin
+            rd_held_copy : assert (rd_held[port] == u_dma.u_rd.held[port]);
+            if (rd_held[port]) begin
+              rd_copy_fields :
+              assert (u_dma.u_rd.held_addr[port] == rd_addr_prev[port] &&
+                    u_dma.u_rd.held_bytes[port] == rd_bytes_prev[port] &&
+                    u_dma.u_rd.held_func[port] == rd_func_prev[port] &&
+                    u_dma.u_rd.held_raw[port] == rd_raw_prev[port]);
+            end
+            rd_out_queue :
+            assert (u_dma.u_rd.g_out[port].u_out.count <= 3'(OUT_DEPTH) &&
+                  u_dma.u_rd.g_out[port].u_out.wr_ptr ==
+                  u_dma.u_rd.g_out[port].u_out.rd_ptr + 2'(u_dma.u_rd.g_out[port].u_out.count));
+          end
+        end
+
+        for (genvar slot = 0; slot < OUT_DEPTH; slot++) begin : g_slot
+          logic    [1:0] distance;
+          logic          held;
+          axi_id_t       id;
+
+          assign distance = 2'(slot) - u_dma.u_rd.g_out[port].u_out.rd_ptr;
+          assign held = 3'(distance) < u_dma.u_rd.g_out[port].u_out.count;
+          assign id = u_dma.u_rd.g_out[port].u_out.words[slot].id;
+
+          always_comb begin
+            if (rst_n && held) begin
+              rd_out_port_of_id : assert ((id != AXI_ID_QM) == (port != 0));
+              rd_out_func : assert (u_dma.u_rd.g_out[port].u_out.words[slot].func == id_func[id]);
+              rd_out_dropped : assert (u_dma.u_rd.g_out[port].u_out.dropped[slot] == blocked[id]);
+            end
+          end
+        end
+      end
+
+      for (genvar id = 0; id < NUM_IDS; id++) begin : g_rd_id_invariant
+        always_comb begin
+          if (rst_n) begin
+            rd_slave_queue :
+            assert (ar_count[id] <= 3'(SLAVE_DEPTH) && ar_tail[id] == ar_head[id] + 2'(ar_count[id]));
+            rd_slave_beat :
+            assert ((ar_count[id] == '0) ? (r_beat[id] == '0) :
+                                  (r_beat[id] <= ar_len[id][ar_head[id]]));
+            rd_id_queue :
+            assert (u_dma.u_rd.u_track.count[id] <= 3'(msl_dma_pkg::RD_ID_DEPTH) &&
+                  u_dma.u_rd.u_track.wr_ptr[id] ==
+                  u_dma.u_rd.u_track.rd_ptr[id] + RD_PTR_BITS'(u_dma.u_rd.u_track.count[id]));
+            rd_beat_index :
+            assert ((u_dma.u_rd.u_track.count[id] == '0) ? (u_dma.u_rd.u_align.beat_index[id] == '0) :
+                  (u_dma.u_rd.u_align.beat_index[id] < u_dma.u_rd.u_track.entries[id][
+                   u_dma.u_rd.u_track.rd_ptr[id]].layout.beats));
+            rd_beats : assert (beats_owed[id] == beats_wanted[id]);
+            rd_lasts :
+            assert (8'(u_dma.u_rd.u_track.open_reqs[id]) ==
+                  8'(u_dma.u_rd.u_track.count[id]) + lasts_out[id]);
+            if (u_dma.u_rd.u_track.count[id] == '0 && words_out[id])
+              rd_youngest_last : assert (youngest_last[id]);
+            if (blocked[id])
+              rd_blocked_open :
+              assert (rd_open[id] == '0);
+              else rd_open_reqs : assert (rd_open[id] == u_dma.u_rd.u_track.open_reqs[id]);
+          end
+        end
+
+        for (genvar slot = 0; slot < msl_dma_pkg::RD_ID_DEPTH; slot++) begin : g_slot
+          logic [RD_PTR_BITS-1:0] distance;
+          msl_dma_pkg::layout_t layout;
+
+          assign distance = RD_PTR_BITS'(slot) - u_dma.u_rd.u_track.rd_ptr[id];
+          assign layout   = u_dma.u_rd.u_track.entries[id][slot].layout;
+
+          always_comb begin
+            if (rst_n && 3'(distance) < u_dma.u_rd.u_track.count[id]) begin
+              rd_entry_port_of_id : assert (u_dma.u_rd.u_track.entries[id][slot].port == (id != 0));
+              rd_entry_func : assert (u_dma.u_rd.u_track.entries[id][slot].func == id_func[id]);
+              rd_entry_voided : assert (u_dma.u_rd.u_track.voided[id][slot] == blocked[id]);
+              rd_entry_layout :
+              assert (layout.beats != '0 && layout.beats <= 6'd33 && layout.words != '0 &&
+                    layout.words <= 7'd64 && layout.skip <= 2'd2 &&
+                    (7'(layout.skip) + layout.words - 7'd1) >> 1 == 7'(layout.beats) - 7'd1);
+            end
+          end
+        end
+      end
+
+      always_comb begin
+        if (rst_n) begin
+          if (rd_held[0]) rd_copy_id_qm : assert (u_dma.u_rd.held_id[0] == AXI_ID_QM);
+          if (rd_held[1]) rd_copy_id : assert (u_dma.u_rd.held_id[1] == rd_id_prev);
+          rd_outstanding_sum :
+          assert (8'(u_dma.u_rd.outstanding) == 8'(u_dma.u_rd.ar_pending) + ar_total);
+          rd_outstanding_max : assert (u_dma.u_rd.outstanding <= 5'(AXI_MAX_READS));
+          reads_open_sum : assert (8'(reads_open) == ar_total);
+          if (u_dma.u_rd.ar_pending) rd_ar_len : assert (m_axi_arlen <= 8'd15);
+          if (u_dma.u_rd.split_busy) rd_split_left : assert (u_dma.u_rd.u_split.beats_left != '0);
+          if (u_dma.u_rd.u_align.beat_valid) begin
+            rd_beat_ids :
+            assert (u_dma.u_rd.u_align.beat_ids == NUM_IDS'(1) << u_dma.u_rd.u_align.beat_id);
+          end
+          if (!u_dma.u_rd.u_align.pair_valid)
+            rd_pending_idle : assert (u_dma.u_rd.u_align.pending == '0);
+          if (u_dma.u_rd.u_align.beat_record_valid) begin
+            rd_record_lasts :
+            assert (u_dma.u_rd.u_align.beat_record.emit != '0 &&
+                  (u_dma.u_rd.u_align.beat_record.last & ~u_dma.u_rd.u_align.beat_record.emit) == '0 &&
+                  !(u_dma.u_rd.u_align.beat_record.last[0] && u_dma.u_rd.u_align.beat_record.emit[1]));
+            rd_record_port_of_id :
+            assert (u_dma.u_rd.u_align.beat_record.port == (u_dma.u_rd.u_align.beat_record.id != 0));
+            rd_record_func :
+            assert (u_dma.u_rd.u_align.beat_record.func == id_func[u_dma.u_rd.u_align.beat_record.id]);
+            rd_record_drop :
+            assert (u_dma.u_rd.u_align.beat_record.drop == blocked[u_dma.u_rd.u_align.beat_record.id]);
+          end
+          if (u_dma.u_rd.u_align.pair_valid && u_dma.u_rd.u_align.pending != '0) begin
+            rd_pair_lasts :
+            assert (!(u_dma.u_rd.u_align.pair.last[0] && u_dma.u_rd.u_align.pending[1]) &&
+                  !(u_dma.u_rd.u_align.pair.last[1] && !u_dma.u_rd.u_align.pending[1]));
+            rd_pair_port_of_id :
+            assert (u_dma.u_rd.u_align.pair.port == (u_dma.u_rd.u_align.pair.id != 0));
+            rd_pair_func :
+            assert (u_dma.u_rd.u_align.pair.func == id_func[u_dma.u_rd.u_align.pair.id]);
+            rd_pair_drop :
+            assert (u_dma.u_rd.u_align.pair.drop == blocked[u_dma.u_rd.u_align.pair.id]);
+          end
+        end
+      end
+
+      // The raw reads that formal-dma-read-once shows never ending are left out here
+      always_comb begin
+        for (int port = 0; port < 2; port++) begin
+          if (rd_req_raw[port])
+            assume (rd_req_addr[port][2:0] == '0 || rd_req_bytes[port][2:0] == '0);
+        end
       end
     end
 

@@ -30,7 +30,8 @@ FORMAL_DISPATCH_RTL := rtl/pkg/msl_curve_pkg.sv rtl/pkg/msl_ucode_pkg.sv $(filte
 
 .PHONY: formal formal-long formal-setup formal-qm formal-qm-deep formal-dma formal-qm-prove formal-dma-prove \
         formal-keystore formal-keystore-deep formal-dispatch formal-dispatch-deep formal-keystore-prove \
-        formal-keystore-ack formal-qm-progress formal-keystore-flr-prove
+        formal-keystore-ack formal-qm-progress formal-keystore-flr-prove \
+        formal-dma-read-once formal-dma-write-response
 
 TESTS += formal
 
@@ -98,9 +99,24 @@ formal-qm-prove: formal-setup
 	@$(call FORMAL_UNIT_RUN,qm,qm,prove,$(FORMAL_UNITS_LONG_LIMIT))
 
 # Each path alone, with the invariants of the harness. The write path is 1-inductive, and
-# bitwuzla proves it in seconds where yices does not finish the induction step.
+# bitwuzla proves it in seconds where yices does not finish the induction step. The induction step
+# of the read path has not finished.
 formal-dma-prove: formal-setup
-	@$(call FORMAL_UNIT_RUN,dma,dma_wr,induct,$(FORMAL_UNITS_LONG_LIMIT),-G READS=0 -G STRENGTHEN=1)
+	@status=0; $(call FORMAL_UNIT_RUN,dma,dma_wr,induct,$(FORMAL_UNITS_LONG_LIMIT),-G READS=0 -G STRENGTHEN=1) || status=1; \
+	  $(call FORMAL_UNIT_RUN,dma,dma_rd,induct,$(FORMAL_UNITS_LONG_LIMIT),-G WRITES=0 -G STRENGTHEN=1) || status=1; \
+	  exit $$status
+
+# A lone read with a memory and client that never wait must end within 24 cycles. A raw read that
+# starts off an 8-byte boundary and is not a multiple of 8 bytes long never delivers its last
+# word, so this run fails on the current RTL.
+formal-dma-read-once: formal-setup
+	@$(call FORMAL_UNIT_RUN,dma,dma_rd_once,bitwuzla_bmc,$(FORMAL_UNITS_LONG_LIMIT),-G WRITES=0 -G READ_ONCE=1 -G READ_BOUND=24)
+
+# Three writes of up to 16 bytes, no resets, clients that send every owed word at once and take
+# every response, and a memory that waits at most a cycle on AW, W and B and returns B in burst
+# order. Any one of the writes may be the one whose response is timed.
+formal-dma-write-response: formal-setup
+	@$(call FORMAL_UNIT_BOUND_AND_COVER,dma,dma_wr_response,bitwuzla_bmc,$(FORMAL_UNITS_LONG_LIMIT),-G READS=0 -G RESPONSE=1 -G MEM_WAIT=1 -G RESPONSE_BOUND=28)
 
 # The CI run: the bounded proofs one after the other, so the check holds one slot
 formal:

@@ -9,6 +9,10 @@ dma_rd_bmc dma_rd bmc
 dma_wr_bmc dma_wr bmc
 dma_prove dma prove
 dma_wr_induct dma_wr induct
+dma_rd_induct dma_rd induct
+dma_rd_once_bitwuzla_bmc dma_rd_once bitwuzla_bmc
+dma_wr_response_bitwuzla_bmc dma_wr_response bitwuzla_bmc
+dma_wr_response_cover dma_wr_response cover
 keystore_bmc3 keystore bmc3
 keystore_cover keystore cover
 keystore_deep_bmc3 keystore_deep bmc3
@@ -33,6 +37,10 @@ qm_progress_cover: depth 20
 dma_rd_bmc: depth 11
 dma_wr_bmc: depth 16
 dma_wr_induct: depth 1
+dma_rd_induct: depth 1
+dma_rd_once_bitwuzla_bmc: depth 30
+dma_wr_response_bitwuzla_bmc: depth 36
+dma_wr_response_cover: depth 36
 keystore_bmc3: depth 32
 keystore_cover: depth 32
 keystore_deep_bmc3: depth 41
@@ -66,6 +74,8 @@ qm_progress: read_rtlil qm_progress_model.il
 dma_rd: read_rtlil dma_rd_model.il
 dma_wr: read_rtlil dma_wr_model.il
 dma: read_rtlil dma_model.il
+dma_rd_once: read_rtlil dma_rd_once_model.il
+dma_wr_response: read_rtlil dma_wr_response_model.il
 keystore: read_rtlil keystore_model.il
 keystore_deep: read_rtlil keystore_deep_model.il
 keystore_flr: read_rtlil keystore_flr_model.il
@@ -80,6 +90,8 @@ qm_progress: qm_progress_model.il
 dma_rd: dma_rd_model.il
 dma_wr: dma_wr_model.il
 dma: dma_model.il
+dma_rd_once: dma_rd_once_model.il
+dma_wr_response: dma_wr_response_model.il
 keystore: keystore_model.il
 keystore_deep: keystore_deep_model.il
 keystore_flr: keystore_flr_model.il
