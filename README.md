@@ -182,7 +182,7 @@ elab`, fail, shown on scratch copies of the tree with one fault each in
 Other targets outside `make ci`: `formal-ct-ci`, `formal-ct-leak`,
 `formal-ct-sim`, `formal-long`, `formal-qm-deep`, `formal-qm-prove`,
 `formal-qm-progress`, `formal-keystore-ack`, `formal-keystore-flr-prove`,
-`formal-dma-prove`, `formal-keystore-deep`, `formal-keystore-prove`,
+`formal-dma-prove`, `formal-dma-read-once`, `formal-dma-write-response`, `formal-keystore-deep`, `formal-keystore-prove`,
 `formal-dispatch-deep`, `mutants-equiv`, `test-seq-refmul`, `time-engine`
 (each engine module beside the multiplier placed coarsely with its fanout
 repaired and timed under the unit SDC), `synth` (the full
@@ -302,7 +302,7 @@ pass.
 | `test-regs`, `test-qm`, `test-dma`, `test-entropy` | the host units with models of their neighbours, among them completion writes answered with DECERR and SLVERR (`cpl_errors`), and a completion abandoned by an FLR at each step of the writer while another function's response returns (`qm_cpl_abandon_meets_response`) |
 | `test-dispatch`, `test-dispatch-one-engine`, `test-keystore` | the dispatcher and key store with models of the queue manager, DMA, entropy source and engines, on four engines and on one, including tamper, function resets, zeroize commands and held readies placed in single cycles of the decoder, stager, contexts and unloader, an end held in the end register across each kind of reset (`reset_meets_end`), a tamper rise in the decoder's decide cycle, in its wait for queue room and in a KEY_LOAD's wait for its reservation (`dispatch_tamper_before_push`, `dispatch_tamper_in_reserve`), and key store copies held by a commit and a sweep. The four-engine build leaves EC_KEYGEN at P-384 out of its program table to check NOT_SUPPORTED, and the one-engine build lists it |
 | `test-ossl-dpi` | the OpenSSL DPI-C library against known answers |
-| `formal` | bounded proofs of the queue manager, the DMA, the key store and the dispatcher on reduced packages (`formal-qm`, `formal-dma`, `formal-keystore`, `formal-dispatch`), each with a cover run that shows what its bound reaches; `formal-long` (outside CI) runs the queue manager to 28 cycles and abc pdr on the queue manager and DMA harnesses |
+| `formal` | bounded proofs of the queue manager, the DMA, the key store and the dispatcher on reduced packages (`formal-qm`, `formal-dma`, `formal-keystore`, `formal-dispatch`), each with a cover run that shows what its bound reaches; `formal-long` (outside CI) runs the queue manager to 28 cycles abc pdr on the queue manager harness and k-induction on each path of the DMA harness |
 
 Signatures produced by `test-top`, `test-rot`, `test-engine-sign` and
 `test-engine-rsa` are verified again by Python `cryptography` inside the
@@ -842,7 +842,10 @@ Each line is a failing test, a missed target or a feature not built yet.
   | `formal-qm-progress` | as `formal-qm`, no resets or tamper, every wait at most one cycle | no counterexample within 20 cycles | 10 s, cover 3 s |
   | `formal-keystore-ack` | as the FLR run, loads idle too, zeroize commands free | no counterexample within 40 cycles; the cover reaches the ack of a set whose own slot was marked again as its sweep ended (cycle 26); on the tree before the fix the bound failed at cycle 30 | 4 s, cover 1 s |
   | `formal-dispatch-deep` | as `formal-dispatch` | no counterexample within 18 cycles | 424 s |
-  | `formal-dma-prove`, each path alone | as `formal-dma` | abc pdr stopped at 20 minutes, frames 10 and 16 | |
+  | `formal-dma-prove`, writes | as `formal-dma`, reads idle, harness invariants on | every property holds in every reachable state (smtbmc bitwuzla, k-induction of length 1) | 14 s |
+  | `formal-dma-prove`, reads | as `formal-dma`, writes idle, harness invariants on, misaligned raw reads left out | not finished: the induction step of length 1 had no answer after 25 minutes on bitwuzla, 6 on z3 and about 4 each on yices and boolector; no counterexample within 9 cycles | |
+  | `formal-dma-read-once` | reads alone, one read, a memory and client that never wait | fails: a raw read of 28 bytes at 0xf1b4 delivers 3 of its 4 words and no last word (bound 24, cycle 27); with misaligned raw reads left out no counterexample within 30 cycles | 499 s wall |
+  | `formal-dma-write-response` | writes alone, three writes of 1 to 16 bytes, no resets, clients that never wait, memory waits of at most one cycle, B in burst order | bound 28: no counterexample through cycle 30, stopped at 20 minutes in cycle 31 (run on a copy of the harness, not through make); bound 20 fails at cycle 25; the cover was not run | |
   | `formal-qm-prove` with the progress assumptions | as `formal-qm-progress` | abc pdr stopped at 20 minutes | |
 
   - Queue manager. Descriptor reads and completion writes of each queue
@@ -898,9 +901,21 @@ Each line is a failing test, a missed target or a feature not built yet.
     (`msl_qm_chk`, `msl_dma_chk`, `msl_keystore_chk`, `msl_dispatch_chk`),
     run by `test-qm`, `test-dma`, `test-keystore`, `test-dispatch` and
     `test-dispatch-one-engine`.
+  - The DMA harness states as asserted invariants (parameter `STRENGTHEN`)
+    how its counters match the unit's: bursts per ID from AW to B, the
+    slave's AW queue and owed B responses, the record queue and beat
+    registers of the W side, and the requests of each port and ID still
+    owed a response. With them the write path alone is inductive at length
+    1. abc pdr did not converge without them, and yices does not finish the
+    induction step, so the proof runs on bitwuzla. With the write bound cut
+    to 2 a copy of the harness fails at cycle 8 under the same assumptions.
+    The read invariants tie the beats owed by the memory to the per-ID
+    queues and give each accepted request one last word. Their induction
+    step has not finished.
   - Not done: a bound on the time from a job's start to its end, a bound
-    that reaches an unload, and a write that is answered at least once.
-    Only the key store's FLR model is proved unbounded.
+    that reaches an unload, the DMA's read path unbounded, and a write
+    response bound for any traffic. Only the key store's FLR model and the
+    DMA's write path are proved unbounded.
 - Function resets are served in sets (`test-top` cases `flr_all_vfs`,
   `flr_stagger`, `flr_meet` and `reset_alone`). The worst `flr_done` measured
   is 1,012 cycles, for a PF FLR that waited behind a set of VFs, and 708 for
@@ -925,6 +940,15 @@ Each line is a failing test, a missed target or a feature not built yet.
   `qm_cpl_kept_then_flr`), and at the ports by `meet_cpl_kept_flr` in
   `test-top-one-engine`, which sweeps the falling enable over 16 cycles
   around the completion's hand-over so that one run in three keeps it.
+- The memory master never delivers the last word of a raw read whose
+  address is not 8-byte aligned and whose length is not a multiple of 8
+  bytes, so its ID stays busy (`formal-dma-read-once`, listed in
+  `dv/known_failures.txt`). `layout_of` puts the last window at index
+  2 × beats, one past the two windows that `msl_dma_rd_align` forms for the
+  last beat. No client issues such a read: the only raw reads are the
+  queue manager's 64-byte descriptor fetches from a 64-byte aligned ring,
+  and the stager's reads are big-endian. Big-endian reads and every write
+  are not affected. The client port does not state the rule.
 - Random initial state in Verilator 5.052 gives every entry of an unpacked
   array the same value (seen on a 256-entry array at two seeds), so a read
   of the wrong unwritten entry of such an array returns the same value as
