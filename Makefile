@@ -56,7 +56,8 @@ print-tests:
 # Full sweeps and long runs, outside CI. Every target keeps its own log and verdicts.
 REGRESS_TESTS := test-top-long test-engine-ec-sweep test-engine-ec-p521 test-engine-ec-p384 \
                  test-engine-x25519-sweep test-engine-sign-sweep test-engine-rsa-long test-engine-rsa-4096 \
-                 test-engine-rsa-edges test-ucode-model-rsa-full test-ucode-model-p521 test-ct-pair-full
+                 test-engine-rsa-edges test-ucode-model-rsa-full test-ucode-model-p521 test-ct-pair-full \
+                 test-rot-p521
 
 regress:
 	@$(MAKE) --no-print-directory -k $(REGRESS_TESTS); \

@@ -22,6 +22,7 @@ module msl_rot_tb_top;
   localparam int OUT_ADDR = 'h200;
   localparam int IN_ADDR_ODD = 'h305;
   localparam int OUT_ADDR_ODD = 'h40B;
+  localparam int VERIFY_ADDRS[7] = '{'hF80, 'hF9B, 'hFA0, 'hFC0, 'hFC4, 'hFE0, 'hFE5};
 
   logic clk = 1'b0;
   always #(HALF_PERIOD) clk = !clk;
@@ -234,6 +235,32 @@ module msl_rot_tb_top;
     read_waiting_resp  <= s_axil_rresp;
     write_waiting      <= s_axil_bvalid && !s_axil_bready;
     write_waiting_resp <= s_axil_bresp;
+  end
+
+  // PORT EVENT EDGES
+  // Edge numbers as the block samples its ports. A register write is applied
+  // at the edge that raises s_axil_bvalid, and a completion two edges before
+  // irq is first seen high (IRQ_STATUS, then irq one cycle later). A write
+  // whose response is first seen at edge B therefore meets a completion first
+  // seen on irq at edge I when B = I - 1.
+  longint released_at = 0;  // first edge with rst_n high
+  longint irq_rise = -1;
+  longint bvalid_rise = -1;
+  longint fuse_rsp_last = -1;
+  longint header_taken[int];  // edge of the header request of each slot since reset
+  bit irq_before = 0;
+  bit bvalid_before = 0;
+
+  always @(posedge clk) begin
+    int word;
+    word = int'(fuse_req_addr);
+    if (irq && !irq_before) irq_rise = cycle;
+    if (s_axil_bvalid && !bvalid_before) bvalid_rise = cycle;
+    if (rst_n && fuse_rsp_valid) fuse_rsp_last = cycle;
+    if (rst_n && fuse_req_valid && fuse_req_ready && word < NUM_SLOTS && !header_taken.exists(word))
+      header_taken[word] = cycle;
+    irq_before = irq;
+    bvalid_before = s_axil_bvalid;
   end
 
   // KEY SEARCH
@@ -521,8 +548,9 @@ module msl_rot_tb_top;
   // presented with the rising reset and must be taken at the first edge.
   // With after_edge the reset falls just after a rising edge, as from the
   // chip's reset synchronizer, and a request and both response readies wait
-  // on the register port for the first two cycles of it.
-  task automatic reset_block(input string name, input bit after_edge = 0);
+  // on the register port for the first two cycles of it. With read_all every
+  // register is read before the first write.
+  task automatic reset_block(input string name, input bit after_edge = 0, input bit read_all = 0);
     bit [31:0] data;
     bit [ 1:0] resp;
     bit        first_ready;
@@ -554,7 +582,9 @@ module msl_rot_tb_top;
       repeat (5) @(negedge clk);
     end
     ent_taken.delete();
+    header_taken.delete();
     rst_n = 1'b1;
+    released_at = cycle;
     s_axil_arvalid = 1'b1;
     s_axil_araddr = ROT_AXIL_ADDR_BITS'(32'hF00);
     #1;
@@ -574,6 +604,7 @@ module msl_rot_tb_top;
     if (data != ROT_BLOCK_ID || resp != 0)
       msl_tb_report::error($sformatf(
                            "%s: first-cycle BLOCK_ID read 0x%08x resp %0d", name, data, resp));
+    if (read_all) reset_values_check(name);
     // a descriptor write and a status read right after
     reg_write(32'h004, 32'hA5A5_0001);
     reg_read(32'h004, data);
@@ -791,9 +822,12 @@ module msl_rot_tb_top;
   endtask
 
   // VERDICTS
-  // A section that names the monitors also fails on their findings in it
+  // A section that names the monitors also fails on their findings in it.
+  // The monitors have verdicts of their own, and rot_all fails on any error
+  // that no section reported.
   int section_errors;
   int section_monitor_errors;
+  int reported_errors = 0;
   string section_name;
 
   function automatic void section(input string name);
@@ -804,6 +838,7 @@ module msl_rot_tb_top;
 
   function automatic void verdict(input bit with_monitors = 0);
     int found = msl_tb_report::errors - section_errors;
+    reported_errors += found;
     if (with_monitors) found += reset_port_errors + hold_errors - section_monitor_errors;
     if (found == 0) $display("TEST rot_%s PASS", section_name);
     else $display("TEST rot_%s FAIL %0d errors", section_name, found);
@@ -1057,6 +1092,595 @@ module msl_rot_tb_top;
     wait_ready(name);
   endtask
 
+  // REQUESTS THAT MEET
+  // The test job is a P-256 sign with d = 0. It reads both operands from the
+  // window, is refused INVALID_INPUT after staging and ends once its context
+  // is cleared, about 150 cycles after its doorbell. Each sweep moves one
+  // access a cycle at a time over the staging and over the job end.
+  typedef enum int {
+    MEET_WINDOW_WRITE,
+    MEET_WINDOW_READ,
+    MEET_DESC_WRITE,
+    MEET_DOORBELL,
+    MEET_IRQ_CLEAR
+  } meet_e;
+
+  localparam int MEET_STAGING = 24;  // cycles swept from the doorbell
+  localparam int MEET_END_BEFORE = 16;  // cycles swept before the job end
+  localparam int MEET_END_AFTER = 4;
+  localparam int MEET_TAG = 32'h4D_0000;
+  localparam int MEET_BYTE = IN_ADDR + 63;  // last byte of d
+  localparam int MEET_WORD = IN_ADDR + 28;  // last four bytes of e
+
+  bit [31:0] meet_operand;  // window word at MEET_WORD
+  int        meet_at_edge;  // refused, or CPL kept, in the last cycle of the job
+  int        meet_after;  // taken after the job
+
+  task automatic meet_job(output desc_t desc);
+    byte unsigned bytes[$];
+    be_bytes(rng.wide256(), bytes);
+    be_bytes(256'h0, bytes);
+    window_put(IN_ADDR, bytes);
+    meet_operand = {bytes[31], bytes[30], bytes[29], bytes[28]};
+    desc = make_desc(8'h01, 8'h00, 0, 0, MEET_TAG, IN_ADDR, 64, OUT_ADDR, 64);
+    write_desc(desc);
+    reg_write(32'h048, 32'h1);
+  endtask
+
+  // Clears CPL so that irq rises at the next completion, then rings
+  task automatic meet_ring();
+    reg_write(32'h04C, 32'h1);
+    @(negedge clk);
+    irq_rise = -1;
+    if (irq) msl_tb_report::error("irq still high after the clear");
+    ring();
+  endtask
+
+  task automatic meet_wait_end(input string name, output bit ended);
+    int waited = 0;
+    while (irq_rise < 0 && waited < JOB_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    ended = irq_rise >= 0;
+    if (!ended) msl_tb_report::error($sformatf("%s: no completion", name));
+  endtask
+
+  task automatic meet_point(input meet_e kind, input int delay);
+    string         name = $sformatf("%s %0d cycles after the doorbell", kind.name(), delay);
+    bit     [31:0] data;
+    bit     [31:0] read_data;
+    bit     [31:0] first_status;
+    bit     [ 1:0] resp;
+    bit            ended;
+    bit            refused;
+    bit            kept;
+    longint        answered;
+    int            polls = 0;
+
+    meet_ring();
+    idle(delay);
+    case (kind)
+      MEET_WINDOW_WRITE:
+      axil_write(32'h1000 + (MEET_BYTE & ~3), 32'h5A << (8 * (MEET_BYTE & 3)),
+                 4'b0001 << (MEET_BYTE & 3), resp);
+      MEET_WINDOW_READ: axil_read(32'h1000 + MEET_WORD, read_data, resp);
+      MEET_DESC_WRITE: axil_write(32'h004, MEET_TAG + 1, 4'hF, resp);
+      MEET_DOORBELL: axil_write(32'h040, 32'h1, 4'hF, resp);
+      default: axil_write(32'h04C, 32'h1, 4'hF, resp);
+    endcase
+    answered = bvalid_rise;
+    meet_wait_end(name, ended);
+    if (!ended) return;
+
+    // A doorbell taken after the end starts the job again
+    reg_read(32'h044, first_status);
+    data = first_status;
+    while (data[0] && polls < 1000) begin
+      reg_read(32'h044, data);
+      polls++;
+    end
+    if (data[1:0] != 2'b10) msl_tb_report::error($sformatf("%s: STATUS 0x%08x", name, data));
+    reg_read(32'h054, data);
+    check_status(name, data[7:0], 8'h07);
+    reg_read(32'h050, data);
+    if (data != MEET_TAG) msl_tb_report::error($sformatf("%s: CPL_TAG 0x%08x", name, data));
+
+    refused = (resp == 2'b10);
+    if (resp != 2'b00 && !(refused && kind != MEET_WINDOW_READ && kind != MEET_IRQ_CLEAR))
+      msl_tb_report::error($sformatf("%s: response %0d", name, resp));
+
+    case (kind)
+      // Served at any time, and the operand is never written
+      MEET_WINDOW_READ: begin
+        if (read_data != meet_operand)
+          msl_tb_report::error($sformatf("%s: window word reads 0x%08x", name, read_data));
+      end
+
+      MEET_IRQ_CLEAR: begin
+        kept = answered <= irq_rise - 1;
+        reg_read(32'h04C, data);
+        if (data[0] != kept || irq != kept)
+          msl_tb_report::error($sformatf(
+                               "%s: IRQ_STATUS %0d irq %0d with the clear at edge %0d, completion %0d",
+                               name,
+                               data[0],
+                               irq,
+                               answered - 1,
+                               irq_rise - 2
+                               ));
+        if (answered == irq_rise - 1) meet_at_edge++;
+        else if (!kept) meet_after++;
+      end
+
+      default: begin
+        // A taken window write is decided two edges before its response
+        if (refused ? (answered > irq_rise - 1) :
+            (kind == MEET_WINDOW_WRITE ? (answered < irq_rise) : (answered <= irq_rise - 1)))
+          msl_tb_report::error($sformatf(
+                               "%s: response %0d at edge %0d, completion at edge %0d",
+                               name,
+                               resp,
+                               answered - 1,
+                               irq_rise - 2
+                               ));
+        if (refused && answered == irq_rise - 1) meet_at_edge++;
+        if (!refused) meet_after++;
+        if (first_status[0] != (kind == MEET_DOORBELL && !refused))
+          msl_tb_report::error($sformatf("%s: STATUS 0x%08x after the end", name, first_status));
+        if (kind == MEET_WINDOW_WRITE) begin
+          reg_read(32'h1000 + (MEET_BYTE & ~3), data);
+          if (data[8*(MEET_BYTE&3)+:8] != (refused ? 8'h00 : 8'h5A))
+            msl_tb_report::error($sformatf("%s: window byte 0x%08x", name, data));
+          if (!refused)
+            reg_write(32'h1000 + (MEET_BYTE & ~3), data & ~(32'hFF << (8 * (MEET_BYTE & 3))));
+        end
+        if (kind == MEET_DESC_WRITE) begin
+          reg_read(32'h004, data);
+          if (data != (refused ? MEET_TAG : MEET_TAG + 1))
+            msl_tb_report::error($sformatf("%s: DESC[1] 0x%08x", name, data));
+          if (!refused) reg_write(32'h004, MEET_TAG);
+        end
+      end
+    endcase
+  endtask
+
+  // Idle cycles from a falling edge, in one wait
+  task automatic idle(input longint cycles);
+    #(2 * HALF_PERIOD * cycles);
+  endtask
+
+  task automatic meet_sweep(input meet_e kind);
+    desc_t desc;
+    bit ended;
+    int length;
+    int delays[$];
+    meet_job(desc);
+    meet_at_edge = 0;
+    meet_after   = 0;
+    meet_ring();
+    meet_wait_end("job length", ended);
+    length = int'(irq_rise - bvalid_rise);
+    /*verilator unroll_disable*/
+    for (int delay = 0; delay < MEET_STAGING; delay++) delays.push_back(delay);
+    /*verilator unroll_disable*/
+    for (int delay = length - MEET_END_BEFORE; delay < length + MEET_END_AFTER; delay++)
+      delays.push_back(delay);
+    foreach (delays[i]) meet_point(kind, delays[i]);
+    msl_tb_report::info($sformatf(
+                        "%s: %0d accesses in the last cycle of the job, %0d after it",
+                        kind.name(),
+                        meet_at_edge,
+                        meet_after
+                        ));
+    if (kind != MEET_WINDOW_READ && (meet_at_edge == 0 || meet_after == 0))
+      msl_tb_report::error($sformatf("%s: the sweep does not cross the job end", kind.name()));
+  endtask
+
+  // A sign with one-byte window writes at both ends of its result field and
+  // window reads of the same words, from the doorbell until a write is taken.
+  // Every write up to the completion must be refused, and the signature must
+  // come out whole with only the taken byte changed.
+  localparam int STREAM_STAGING = 40;  // write and read pairs from the doorbell
+  localparam int STREAM_PAUSE = 49_000;
+
+  task automatic result_write_stream(input bit [255:0] d);
+    string name = "window writes across the result writes";
+    desc_t desc = make_desc(8'h01, 8'h00, 0, 0, 32'h4E_0001, IN_ADDR, 64, OUT_ADDR, 64);
+    bit [255:0] e = rng.wide256();
+    bit [255:0] k, want_r, want_s, qx, qy;
+    msl_ossl_pkg::p256_seed_t seed;
+    byte unsigned bytes[$];
+    byte unsigned out_bytes[$];
+    byte unsigned want[$];
+    bit [31:0] data;
+    bit [1:0] resp;
+    bit ended;
+    longint refused_last = -1;
+    longint taken_at = -1;
+    int refused = 0;
+    int taken_byte = 0;
+    bit [7:0] taken_value = 0;
+
+    be_bytes(e, bytes);
+    be_bytes(d, bytes);
+    add_secret(d);
+    window_put(IN_ADDR, bytes);
+    bytes.delete();
+    repeat (64) bytes.push_back(8'h00);
+    window_put(OUT_ADDR, bytes);
+    write_desc(desc);
+    reg_write(32'h048, 32'h1);
+    ent_taken.delete();
+    run_is_sign = 1;
+    meet_ring();
+
+    /*verilator unroll_disable*/
+    for (int i = 0; taken_at < 0 && i < JOB_LIMIT / 4; i++) begin
+      int at = (i % 2) ? OUT_ADDR + 63 : OUT_ADDR;
+      bit [7:0] value = 8'(8'h81 + 2 * i);
+      // Only the staging and the result writes meet the window, so the
+      // engine run in between is skipped
+      if (i == STREAM_STAGING) idle(STREAM_PAUSE);
+      axil_write(32'h1000 + (at & ~3), 32'(value) << (8 * (at & 3)), 4'b0001 << (at & 3), resp);
+      if (resp == 2'b10) begin
+        refused++;
+        refused_last = bvalid_rise;
+      end else if (resp == 2'b00) begin
+        taken_at    = bvalid_rise;
+        taken_byte  = at - OUT_ADDR;
+        taken_value = value;
+      end else begin
+        msl_tb_report::error($sformatf("%s: response %0d", name, resp));
+      end
+      axil_read(32'h1000 + (at & ~7) + 4 * (i % 2), data, resp);
+      if (resp != 2'b00) msl_tb_report::error($sformatf("%s: read response %0d", name, resp));
+    end
+    meet_wait_end(name, ended);
+    if (!ended) return;
+    msl_tb_report::info($sformatf(
+                        "%s: %0d refused, the last at edge %0d, completion at edge %0d",
+                        name,
+                        refused,
+                        refused_last - 1,
+                        irq_rise - 2
+                        ));
+    if (taken_at < 0) msl_tb_report::error($sformatf("%s: no write taken after the job", name));
+    if (refused_last > irq_rise - 1 || taken_at < irq_rise)
+      msl_tb_report::error($sformatf("%s: a window write answered against BUSY", name));
+    if (refused_last < irq_rise - 20)
+      msl_tb_report::error($sformatf("%s: the writes do not reach the completion", name));
+
+    reg_read(32'h054, data);
+    check_status(name, data[7:0], 8'h00);
+    if (ent_taken.size() != 6)
+      msl_tb_report::error($sformatf("%s: %0d entropy words", name, ent_taken.size()));
+    /*verilator unroll_disable*/
+    for (int i = 0; i < 5; i++) seed[i] = ent_taken[i];
+    void'(msl_ossl_pkg::p256_nonce(seed, k));
+    add_secret(k);
+    void'(msl_ossl_pkg::p256_sign(d, e, k, want_r, want_s));
+    be_bytes(want_r, want);
+    be_bytes(want_s, want);
+    window_get(OUT_ADDR, 64, out_bytes);
+    if (out_bytes[taken_byte] != taken_value)
+      msl_tb_report::error($sformatf("%s: the taken write is not in the window", name));
+    out_bytes[taken_byte] = want[taken_byte];
+    if (out_bytes != want)
+      msl_tb_report::error($sformatf("%s: signature differs from OpenSSL", name));
+    void'(msl_ossl_pkg::p256_pubkey(d, qx, qy));
+    $fdisplay(signature_file, "%064x %064x %064x %064x %064x", qx, qy, e, want_r, want_s);
+  endtask
+
+  // Tamper rises once in each cycle of the staging of the test job. A rise
+  // before the dispatcher takes the job leaves it INVALID_INPUT, and every
+  // rise after that ends it TAMPER.
+  task automatic tamper_staging_sweep(output int lost);
+    string name = "tamper across the staging";
+    desc_t desc;
+    bit [31:0] data;
+    bit ended;
+    int tampered = 0;
+    lost = 0;
+    meet_job(desc);
+    /*verilator unroll_disable*/
+    for (int delay = 0; delay < 2 * MEET_STAGING; delay++) begin
+      string  point = $sformatf("%s, %0d cycles after the doorbell", name, delay);
+      longint tamper_at;
+      meet_ring();
+      idle(delay);
+      tamper    = 1'b1;
+      tamper_at = cycle;
+      repeat (4) @(negedge clk);
+      tamper = 1'b0;
+      meet_wait_end(name, ended);
+      if (!ended) return;
+      reg_read(32'h054, data);
+      if (data[7:0] == 8'h0E) begin
+        tampered++;
+        if (tamper_at > irq_rise - 2)
+          msl_tb_report::error($sformatf("%s: TAMPER after the completion", point));
+      end else begin
+        check_status(point, data[7:0], 8'h07);
+        if (tampered > 0) begin
+          lost++;
+          msl_tb_report::info($sformatf(
+                              "%s: ends INVALID_INPUT after an earlier rise ended TAMPER", point));
+        end
+      end
+    end
+    if (tampered == 0) msl_tb_report::error($sformatf("%s: no job ended TAMPER", name));
+  endtask
+
+  // Both READY and every load outcome depend on the fuse port only, so with
+  // fuse_req_ready held high every reset runs to the same edges
+  task automatic doorbell_ready_sweep();
+    string name = "doorbell around READY";
+    desc_t desc = make_desc(8'h09, 8'h00, 0, 0, 32'h4F_0001, IN_ADDR, 64, OUT_ADDR, 64);
+    bit [7:0] want = model.decode(desc, int'(BUS_FUNC));
+    longint ready_after = 0;
+    longint nearest = 1000;
+    longint farthest = -1000;
+    fuse_clear();
+    fuse_ready_steady = 1;
+    /*verilator unroll_disable*/
+    for (int offset = -11; offset <= 6; offset++) begin
+      string point = $sformatf("%s, offset %0d", name, offset);
+      bit [31:0] data;
+      longint aim;
+      longint rung;
+      int polls = 0;
+      reset_block(point);
+      if (offset < -10) begin
+        wait_ready(name);
+        ready_after = fuse_rsp_last - released_at;
+        continue;
+      end
+      aim = released_at + ready_after + longint'(offset);
+      write_desc(desc);
+      reg_write(32'h048, 32'h1);
+      if (cycle > aim) msl_tb_report::error($sformatf("%s: setup ends after the aim", point));
+      while (cycle < aim) @(negedge clk);
+      irq_rise = -1;
+      ring();
+      rung = bvalid_rise;
+      do begin
+        reg_read(32'h044, data);
+        if (data[1] && !data[2]) msl_tb_report::error($sformatf("%s: DONE before READY", point));
+        polls++;
+      end while (!data[1] && polls < 1000);
+      if (data[1:0] != 2'b10) msl_tb_report::error($sformatf("%s: STATUS 0x%08x", point, data));
+      if (irq_rise <= fuse_rsp_last)
+        msl_tb_report::error($sformatf("%s: completion before the loader's last read", point));
+      reg_read(32'h054, data);
+      check_status(point, data[7:0], want);
+      reg_read(32'h050, data);
+      if (data != desc.tag) msl_tb_report::error($sformatf("%s: CPL_TAG 0x%08x", point, data));
+      if (rung - fuse_rsp_last < nearest) nearest = rung - fuse_rsp_last;
+      if (rung - fuse_rsp_last > farthest) farthest = rung - fuse_rsp_last;
+    end
+    msl_tb_report::info($sformatf(
+                        "%s: doorbells taken %0d to %0d edges after the last header response",
+                        name,
+                        nearest - 1,
+                        farthest - 1
+                        ));
+    if (nearest > 0 || farthest < 4)
+      msl_tb_report::error($sformatf("%s: the sweep does not cross READY", name));
+    fuse_ready_steady = 0;
+  endtask
+
+  task automatic ready_poll(input string name);
+    bit [31:0] data;
+    int polls = 0;
+    do begin
+      idle(20);
+      reg_read(32'h044, data);
+      polls++;
+    end while (!data[2] && polls < LOAD_LIMIT / 20);
+    if (!data[2]) msl_tb_report::error($sformatf("%s: READY not set", name));
+  endtask
+
+  // One reset, with tamper high for 20 cycles from an edge counted from the
+  // header request of slot 0. Later slots must end TAMPER (slots 1, 2 and 31
+  // are read), slot 0 is empty, and no key word of slot 1 is read.
+  task automatic tamper_load_point(input string name, input int offset, output load_result_e result,
+                                   output bit [7:0] status);
+    bit [31:0] data;
+    int waited = 0;
+    fuse_reads.delete();
+    reset_block(name);
+    while (header_taken.size() == 0 && waited < LOAD_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (offset >= 0) begin
+      while (cycle < header_taken[0] + offset) @(negedge clk);
+      tamper = 1'b1;
+      repeat (20) @(negedge clk);
+      tamper = 1'b0;
+    end
+    ready_poll(name);
+    reg_read(32'h080, data);
+    result = load_result_e'(data[9:8]);
+    status = data[23:16];
+    if (offset < 0) return;
+    if (data[0]) msl_tb_report::error($sformatf("%s: slot 0 valid after tamper", name));
+    check_slot(name, 1, 0, LOAD_REFUSED, 8'h0E);
+    check_slot(name, 2, 0, LOAD_REFUSED, 8'h0E);
+    check_slot(name, NUM_SLOTS - 1, 0, LOAD_REFUSED, 8'h0E);
+    reg_read(32'h060, data);
+    if (data[1:0] != 2'b11) msl_tb_report::error($sformatf("%s: FUSE_STATUS 0x%08x", name, data));
+    foreach (fuse_reads[i])
+      if (fuse_reads[i] >= KEY_WORD_BASE + 8 && fuse_reads[i] < KEY_WORD_BASE + 12)
+        msl_tb_report::error($sformatf("%s: key word %0d of slot 1 read", name, fuse_reads[i]));
+  endtask
+
+  // Sweeps tamper from the header request of slot 0 to that of slot 1, every
+  // second cycle and every cycle over the last 14, after a reset without
+  // tamper that measures the span. The slot ends TAMPER up to some edge and
+  // LOAD_DONE from the next.
+  task automatic tamper_load_sweep(input string name);
+    load_result_e result;
+    bit [7:0] status;
+    longint span = 0;
+    bit late_seen = 0;
+    int tampered = 0;
+    int offset = -1;
+    fuse_ready_steady = 1;
+    while (offset <= int'(span) + 2) begin
+      string point = $sformatf("%s, tamper %0d cycles after the header request", name, offset);
+      tamper_load_point(point, offset, result, status);
+      if (offset < 0) begin
+        if (result != LOAD_DONE)
+          msl_tb_report::error($sformatf("%s: slot 0 ends %0d without tamper", name, result));
+        if (header_taken.exists(1)) span = header_taken[1] - header_taken[0];
+        else msl_tb_report::error($sformatf("%s: no header request of slot 1", name));
+        offset = 0;
+        continue;
+      end
+      offset += (offset < int'(span) - 12) ? 2 : 1;
+      if (result == LOAD_REFUSED && status == 8'h0E) begin
+        tampered++;
+        if (late_seen) msl_tb_report::error($sformatf("%s: TAMPER after LOAD_DONE", point));
+      end else if (result == LOAD_DONE) begin
+        late_seen = 1;
+      end else begin
+        msl_tb_report::error($sformatf("%s: slot 0 ends %0d status 0x%02x", point, result, status));
+      end
+    end
+    msl_tb_report::info($sformatf(
+                        "%s: %0d tamper edges of %0d end the load TAMPER", name, tampered, span));
+    if (tampered == 0 || !late_seen)
+      msl_tb_report::error($sformatf("%s: the sweep does not cross the end of the load", name));
+    fuse_ready_steady = 0;
+  endtask
+
+  // A refused load cancels its reservation, which zeroizes the slot. The
+  // sweep passes one slot a cycle on its way there and holds the key store's
+  // load port while it clears the slot. Each pair is a key of zero followed by
+  // key material past the last fuse word, so the error words of the second
+  // load may wait on that sweep. The pairs start 0 to 12 slots after the
+  // sweep's last stop, over four resets (-1 ends a reset's list).
+  localparam int PAST_END_PAIRS[17] = '{0, 3, 7, 12, 18, 25, -1, 6, 15, 25, -1, 9, 21, -1, 11, 25, -1};
+
+  task automatic fuse_past_end_after_cancel();
+    int pairs[$];
+    foreach (PAST_END_PAIRS[k]) begin
+      if (PAST_END_PAIRS[k] >= 0) begin
+        pairs.push_back(PAST_END_PAIRS[k]);
+        continue;
+      end
+      fuse_clear();
+      foreach (pairs[i]) begin
+        fuse_key(pairs[i], 256'h0);
+        fuse_mem[pairs[i]+1] = {1'b1, 15'h0, 16'hFFFD, 16'd32, 8'h0, 8'h00};
+      end
+      fuse_ready_steady = 1;
+      reset_block("key past the fuse space");
+      ready_poll("key past the fuse space");
+      fuse_ready_steady = 0;
+      foreach (pairs[i]) begin
+        check_slot("key of zero", pairs[i], 0, LOAD_REFUSED, 8'h07);
+        check_slot("key past the fuse space", pairs[i] + 1, 0, LOAD_REFUSED, 8'h09);
+      end
+      pairs.delete();
+    end
+  endtask
+
+  // P-521 RESULT AT THE WINDOW START
+  // A 66-byte field starts 6 pad bytes before its first whole word, so with
+  // OUT_ADDR 0 the first word of Qx holds only pad bytes and lies below the
+  // window. The run takes about 530,000 cycles.
+  localparam int P521_KEYGEN_LIMIT = 700_000;
+
+  task automatic p521_window_start();
+    string name = "P-521 EC_KEYGEN with OUT_ADDR 0";
+    byte unsigned material[$];
+    byte unsigned want[$];
+    byte unsigned got[$];
+    byte unsigned tail[$];
+    byte unsigned tail_after[$];
+    bit [31:0] data;
+    num_t d, qx, qy;
+    int waited = 0;
+    p521_key(material);
+    material[P521_BYTES-1] = material[P521_BYTES-1] | 8'h01;
+    /*verilator unroll_disable*/
+    for (int i = 0; i < P521_BYTES; i++) d[8*(P521_BYTES-1-i)+:8] = material[i];
+    add_secret_bytes(material);
+    window_put(IN_ADDR, material);
+    fill_pattern(2 * P521_BYTES, 64, tail);
+    write_desc(make_desc(8'h03, 8'h02, 0, 0, 32'h52_0000, IN_ADDR, P521_BYTES, 0, 2 * P521_BYTES));
+    ring();
+    do begin
+      idle(1000);
+      waited += 1000;
+      reg_read(32'h044, data);
+    end while (!data[1] && waited < P521_KEYGEN_LIMIT);
+    if (!data[1]) msl_tb_report::error($sformatf("%s: no completion", name));
+    reg_read(32'h054, data);
+    check_status(name, data[7:0], 8'h00);
+    if (ec_pubkey(2, d, qx, qy) != 0) msl_tb_report::error($sformatf("%s: no reference key", name));
+    /*verilator unroll_disable*/
+    for (int i = P521_BYTES - 1; i >= 0; i--) want.push_back(qx[8*i+:8]);
+    /*verilator unroll_disable*/
+    for (int i = P521_BYTES - 1; i >= 0; i--) want.push_back(qy[8*i+:8]);
+    window_get(0, 2 * P521_BYTES, got);
+    if (got != want) msl_tb_report::error($sformatf("%s: public key differs from OpenSSL", name));
+    window_get(2 * P521_BYTES, 64, tail_after);
+    if (tail_after != tail) msl_tb_report::error($sformatf("%s: bytes after Qy written", name));
+  endtask
+
+  // RESET VALUES
+  // Read with the loader still scrubbing, so no slot has a result yet
+  task automatic reset_values_check(input string name);
+    bit [31:0] data;
+    int offsets[$] = {
+      'h044, 'h048, 'h04C, 'h050, 'h054, 'h058, 'h05C, 'h060, 'h064, 'h100, 'hEFC, 'hF04, 'hFFC
+    };
+    /*verilator unroll_disable*/
+    for (int s = 0; s < NUM_SLOTS; s++) offsets.push_back('h080 + 4 * s);
+    /*verilator unroll_disable*/
+    for (int i = 0; i < DESC_WORDS; i++) offsets.push_back(4 * i);
+    foreach (offsets[i]) begin
+      bit [31:0] want = (offsets[i] == 'h044) ? 32'h10 : 32'h0;
+      reg_read(offsets[i], data);
+      if (data != want)
+        msl_tb_report::error($sformatf("%s: 0x%03x reads 0x%08x", name, offsets[i], data));
+    end
+    if (irq) msl_tb_report::error($sformatf("%s: irq high after reset", name));
+    if (header_taken.exists(0))
+      msl_tb_report::error($sformatf("%s: the loader started before the reads ended", name));
+  endtask
+
+  // A completed job leaves every register set, and a sign is running as the
+  // reset falls. After it a window write is taken at once and stays.
+  task automatic reset_values(input bit [255:0] d);
+    string name = "reset with registers set and a job running";
+    bit [31:0] data;
+    bit [7:0] status;
+    byte unsigned bytes[$];
+    byte unsigned after[$];
+    reg_write(32'h048, 32'h1);
+    other_job("completion before the reset", make_desc(
+              8'h09, 8'h00, 0, 0, 32'h4F_00FF, IN_ADDR, 64, OUT_ADDR, 64));
+    if (!irq) msl_tb_report::error($sformatf("%s: irq low before the reset", name));
+    sign("sign cut by reset", 0, 0, d, IN_ADDR, OUT_ADDR, 0);
+    repeat (1000) @(negedge clk);
+    reset_block(name, 0, 1);
+    run_is_sign = 0;
+    bytes = {8'h3C, 8'h5A, 8'hA5, 8'hC3, 8'h0F, 8'hF0, 8'h69, 8'h96};
+    window_put(OUT_ADDR, bytes);
+    wait_ready(name);
+    window_get(OUT_ADDR, 8, after);
+    if (after != bytes) msl_tb_report::error($sformatf("%s: window write after reset lost", name));
+    reg_read(32'h044, data);
+    if (data[1:0] != 2'b00) msl_tb_report::error($sformatf("%s: STATUS 0x%08x", name, data));
+    other_job("job after the reset", make_desc(
+              8'h09, 8'h00, 0, 0, 32'h4F_0100, IN_ADDR, 64, OUT_ADDR, 64));
+  endtask
+
   // TESTS
   bit [255:0] key0, key5, key6, key_inline;
 
@@ -1068,11 +1692,24 @@ module msl_rot_tb_top;
     for (int i = 1; i < P521_BYTES; i++) material.push_back(8'(rng.next()));
   endfunction
 
+  task automatic run_p521();
+    int total;
+    section("p521_window_start");
+    fuse_clear();
+    reset_block("P-521 run");
+    wait_ready("P-521 run");
+    p521_window_start();
+    verdict(1);
+    total = msl_tb_report::errors + reset_port_errors + hold_errors;
+    $display("TEST rot_p521_all %s %0d errors", total == 0 ? "PASS" : "FAIL", total);
+  endtask
+
   task automatic run();
     bit [31:0] data;
     bit [7:0] status;
     byte unsigned bytes[$];
     byte unsigned saved[$];
+    int lost_rises;
 
     if (!$value$plusargs("signatures=%s", signature_path)) signature_path = "rot_signatures.txt";
     signature_file = $fopen(signature_path, "w");
@@ -1378,6 +2015,59 @@ module msl_rot_tb_top;
     check_slot("tamper while a key word waits", 1, 0, LOAD_REFUSED, 8'h0E);
     verdict(1);
 
+    section("meet_busy_edges");
+    /*verilator unroll_disable*/
+    for (int kind = MEET_WINDOW_WRITE; kind <= MEET_IRQ_CLEAR; kind++) begin
+      if (kind == MEET_IRQ_CLEAR) begin
+        verdict();
+        section("meet_irq_clear");
+      end
+      meet_sweep(meet_e'(kind));
+    end
+    verdict();
+
+    section("meet_result_write");
+    result_write_stream(key_inline);
+    verdict();
+
+    section("tamper_staging");
+    tamper_staging_sweep(lost_rises);
+    verdict();
+
+    // A job that a rise in an earlier cycle ends TAMPER must end TAMPER at
+    // every later rise up to its end
+    section("tamper_rise_in_decode");
+    if (lost_rises > 0)
+      msl_tb_report::error($sformatf("%0d tamper rises during the job are not seen", lost_rises));
+    verdict();
+
+    // The window end falls in each field of a verify in turn, from Qy back to r
+    section("window_range_fields");
+    foreach (VERIFY_ADDRS[i])
+      other_job($sformatf("verify from 0x%03x", VERIFY_ADDRS[i]), make_desc(
+                8'h02, 8'h00, 0, 0, 32'h4C_0000 + i, VERIFY_ADDRS[i], 160, 0, 0), 8'h09);
+    verdict();
+
+    section("meet_doorbell_ready");
+    doorbell_ready_sweep();
+    verdict(1);
+
+    section("meet_tamper_load");
+    fuse_clear();
+    fuse_key(0, key0);
+    fuse_key(1, key5);
+    tamper_load_sweep("tamper across the load of slot 0");
+    verdict(1);
+
+    // Key material that runs past the last fuse word is refused at staging
+    section("fuse_key_past_end");
+    fuse_past_end_after_cancel();
+    verdict(1);
+
+    section("reset_register_values");
+    reset_values(key_inline);
+    verdict(1);
+
     // Every engine run here is a P-256 sign. Runs cut short by tamper end
     // ABORTED and are left out of the figure.
     section("sign_cycles");
@@ -1409,12 +2099,18 @@ module msl_rot_tb_top;
     else $display("TEST rot_valid_held FAIL %0d requests or responses withdrawn", hold_errors);
     $fclose(signature_file);
     begin
-      int total = msl_tb_report::errors + reset_port_errors + hold_errors;
-      $display("TEST rot_all %s %0d errors", total == 0 ? "PASS" : "FAIL", total);
+      int outside = msl_tb_report::errors - reported_errors;
+      $display("TEST rot_all %s %0d errors outside the verdicts above",
+               outside == 0 ? "PASS" : "FAIL", outside);
     end
   endtask
 
+  // run() stays a statement of its own, so Verilator can split its coroutine
   initial begin
+    if ($test$plusargs("p521_window_start")) begin
+      run_p521();
+      $finish;
+    end
     run();
     $finish;
   end
