@@ -289,7 +289,8 @@ pass.
 | `test-top-scaling` | the testbench's scaling test on the `test-top` build and on a one-engine build: 16 P-256 signs from 16 queues on 4 functions, every signature checked, and the ratio of the two sign rates against 3.6 |
 | `test-top-long` (`make regress`) | the same testbench: four-engine scaling against a one-engine build, mixed traffic with RSA_PUBLIC jobs and with RSA-2048 and RSA-4096 CRT signs, the longest reset set with every burst at the memory bound, FLR and tamper at every stage of a job, the slot zeroize over a sign swept one cycle at a time (`meet_zeroize_slot_job`), sign, verify, ECDH and key generation at P-384 and P-521, RSA-3072 and RSA-4096, and the constant-time sweeps over 64 random keys and every edge value |
 | `test-pke-smoke` | the testbench's smoke test (one job of each kind, READY after reset) on the `test-top` build |
-| `test-rot` | `msl_pke_rot` with a model: fuse loading with read errors and bad keys, sign with inline and fuse keys, window and doorbell writes during a job, irq, tamper in mid-job and mid-load, first access after reset, result fields that cross the window end, fuse requests held across read errors and tamper, a P-521 image after a failing word, and outputs left waiting as `rst_n` falls. Monitors check every port in every cycle of `rst_n` low and every fuse request and register response until its handshake |
+| `test-rot` | `msl_pke_rot` with a model: fuse loading with read errors and bad keys, sign with inline and fuse keys, window and doorbell writes during a job, irq, tamper in mid-job and mid-load, first access after reset, result fields that cross the window end, fuse requests held across read errors and tamper, a P-521 image after a failing word, and outputs left waiting as `rst_n` falls. The requests that meet are swept a cycle at a time: window, `DESC`, doorbell and `IRQ_STATUS` writes across the end of a job, window writes and reads across its staging and its result writes, doorbells across the rise of READY, tamper across the staging of a job (`tamper_rise_in_decode`, `tamper_over_decode`, each ending TAMPER with the result field untouched) and across a fuse load. Every register is read after a reset that cuts a running job. Monitors check every port in every cycle of `rst_n` low and every fuse request and register response until its handshake |
+| `test-rot-p521` (`make regress`) | the root-of-trust bench with a P-521 key generation at `OUT_ADDR` 0, whose first result word holds only pad bytes below the window, checked against OpenSSL |
 | `test-engine-sign`, `test-engine-sign-sweep` (`make regress`) | one engine through its staging port, P-256 sign against OpenSSL over one random key (64 in the sweep), the edge values and aborts |
 | `test-ct-pair`, `test-ct-pair-full` (`make regress`) | two engines signing P-256 side by side on different keys and entropy, every control and handshake signal compared each cycle by a concurrent assertion, over 3 pairs (6 in the full run) |
 | `test-engine-ec`, `test-engine-ec-p521` and `test-engine-ec-sweep` (`make regress`) | ECDSA verify, key generation, ECDH, KEY_LOAD and the P-384 and P-521 signs at the engine ports against OpenSSL: edge scalars, verify corner cases (the point at infinity, Q = -G, the crafted (r + n) signature), one or 64 random keys per program, and the on-curve fault check (a bit of the point flipped in the operand RAM ends FAULT at the program's fixed length) for P-256 sign, ECDH and key generation and P-384 key generation. The X25519 and RSA benches fault the ladder relation and the verify-after-sign the same way |
@@ -372,19 +373,20 @@ run reached it.
 
 ### Measured coverage
 
-Measured by `make coverage-report` in the clean-clone CI run of this tree
-(`.ci/run`), over the files of the tests above. Line and branch points are
-from the unit and root-of-trust benches only.
+Measured by `make coverage-report` after `make ci` in a worktree of this
+tree (not a clean clone), with `test-rot` and `formal` run again after the
+last bench change, over the files of the tests above. Line and branch
+points are from the unit and root-of-trust benches only.
 
 | unit | line points | branch points | return arms set aside |
 |---|---|---|---|
-| `rtl/host` | 96.9 % (557 of 575) | 97.0 % (806 of 831) | 28 |
-| `rtl/engine` | 98.0 % (445 of 454) | 98.5 % (863 of 876) | 14 |
-| `rtl/rot` | 93.2 % (82 of 88) | 94.1 % (177 of 188) | 0 |
+| `rtl/host` | 98.1 % (564 of 575) | 99.4 % (826 of 831) | 28 |
+| `rtl/engine` | 98.7 % (448 of 454) | 99.4 % (871 of 876) | 14 |
+| `rtl/rot` | 94.3 % (83 of 88) | 96.3 % (181 of 188) | 0 |
 | `rtl/lib` | 100.0 % (9 of 9) | 100.0 % (18 of 18) | 0 |
 | `rtl/top` | no points | no points | 0 |
-| `msl_pke` build, every file of its list | 97.4 % (1,011 of 1,038) | 97.8 % (1,687 of 1,725) | 42 |
-| `msl_pke_rot` build, every file of its list | 96.8 % (804 of 831) | 97.0 % (1,441 of 1,486) | 33 |
+| `msl_pke` build, every file of its list | 98.4 % (1,021 of 1,038) | 99.4 % (1,715 of 1,725) | 42 |
+| `msl_pke_rot` build, every file of its list | 97.8 % (813 of 831) | 98.9 % (1,470 of 1,486) | 33 |
 
 `rtl/top` is not held to the threshold: `msl_pke` holds instances and one
 continuous assignment, and Verilator counts no point in it. Modules under
@@ -418,6 +420,15 @@ three bits) and `msl_seq` (the job state, 5).
 | `msl_mmul_csa.sv`, five points | `reduce_once` and `level_count` only size `LEVELS` at elaboration. |
 | `msl_mmul_pkg.sv`, two class lines | `msl_mmul_beat` and `msl_mmul_slot` are virtual classes whose types alone are used. |
 
+The root-of-trust units were examined the same way. `msl_rot_unload_wr`'s
+pad-only first word is reached only by a P-521 key generation at window
+offset 0 (`test-rot-p521`, outside CI). The other points there are not
+reachable: the window always grants the unloader first and answers one
+cycle after a grant, the dispatcher ties the write `rsp_ready` high and the
+stager's raw flag low, a window write is taken only while BUSY is clear, a
+fuse load ends only after the stager has drained its reads, and the rest
+are default arms of fully decoded state machines.
+
 ### Exclusions
 
 The exclusions are in `dv/cov/exclusions.vlt`, each with its reason:
@@ -443,15 +454,16 @@ checkers, so every build that takes `--coverage-user` counts them.
 
 | plan item | where | points | reached |
 |---|---|---|---|
-| every opcode with every size, every status | covergroup `job_end_cg` in `msl_dispatch_chk`, sampled at each job end: 8 opcodes, 7 sizes, their 56 pairs, 15 statuses, and the 26 pairs with a program ending SUCCESS | 112 bins | 111 |
+| every opcode with every size, every status | covergroup `job_end_cg` in `msl_dispatch_chk`, sampled at each job end: 8 opcodes, 7 sizes, their 56 pairs, 15 statuses, and the 26 pairs with a program ending SUCCESS | 112 bins | 112 |
 | queue states and the phase wrap | `msl_qm_chk`: CQ phase wrap to 0 and back to 1, a completion written with phase 0, a queue with work held by its own cap, by its function's cap and by CQ space, stopped by a descriptor error and by a completion-write error, dropped by a reset, ring restarted, idle, descriptor read error | 12 | 12 |
-| each DMA error on each channel | `msl_dma_chk`: SLVERR and DECERR on descriptor reads, operand reads, completion writes and result writes, and the error flag delivered to each of the four clients | 12 | 11 |
-| every kind of reset meeting every job stage | `msl_dispatch_chk`: FLR, falling enable, PF FLR, tamper rise and block reset, each in the first cycle of the reset, against a job of a hit function in decode, the dispatcher queue, staging, a staged context, a running context and the end register | 30 | 26 |
+| each DMA error on each channel | `msl_dma_chk`: SLVERR and DECERR on descriptor reads, operand reads, completion writes and result writes, and the error flag delivered to each of the four clients | 12 | 12 |
+| every kind of reset meeting every job stage | `msl_dispatch_chk`: FLR, falling enable, PF FLR, tamper rise and block reset, each in the first cycle of the reset, against a job of a hit function in decode, the dispatcher queue, staging, a staged context, a running context and the end register | 30 | 30 |
 | the multiplier's accumulator bypass | `msl_mmul_chk` (`accumulator_bypass_taken`, and four more on the streamed start, the copy and the scrub) | 5 | 5 |
-| scoreboard stalls of each unit | `msl_seq_chk`: read-after-write, write-after-read and write-after-write stalls of the multiplier, add/subtract and scalar commands, and stalls on a busy tag and a pending flag | 11 | 9 |
+| scoreboard stalls of each unit | `msl_seq_chk`: read-after-write, write-after-read and write-after-write stalls of the multiplier, add/subtract and scalar commands, and stalls on a busy tag and a pending flag | 11 | 11 |
 
-The cover points not reached are known failures (`dv/known_failures.txt`),
-each with its reason there.
+Every cover point is reached. `tamper_meets_end` is reached only by the
+one-engine top-level build, where the tamper sweep meets the single cycle
+in which an end waits in the end register.
 
 ## Measured figures
 
@@ -601,11 +613,11 @@ either corner.
 | `msl_seq` (in `msl_seq_syn`) | 58,774 | 7,375 | none | global route | +1.9 | +31.2 | 2.6 GB | `pnr-grt-msl_seq_syn` |
 | `msl_scalar` (in `msl_scalar_syn`) | 61,278 | 7,191 | none | global route, on the tree before this landing (the unit is unchanged) | +188.4 | +28.4 | 1.8 GB | `pnr-grt-msl_scalar_syn` |
 | `msl_regs` | 103,055 | 12,026 | none | global route | -253.1 (11,720 endpoints, all flop to `qcfg` output port) | +49.5 | 3.6 GB | `pnr-grt-msl_regs` |
-| `msl_dispatch` | 79,904 | 11,144 | none | global route | -442.9 (78 endpoints: 77 port to port, and `fnrst.ack` at -29.4 from a flop) | +41.2 | 2.2 GB | `pnr-grt-msl_dispatch` |
+| `msl_dispatch` | 79,403 | 11,144 | none | global route | -475.1 (77 endpoints, all port to port) | +43.0 | 2.3 GB | `pnr-grt-msl_dispatch` |
 | `msl_rot_fuse` | 2,078 | 377 | none | global route | -113.7 (77 endpoints, all port to port) | +52.7 | 0.4 GB | `pnr-grt-msl_rot_fuse` |
 | `msl_rot_regs` | 4,810 | 724 | none | global route | -82.1 (1 endpoint, port to port) | +49.4 | 0.5 GB | `pnr-grt-msl_rot_regs` |
-| `msl_qm` | 113,872 | 8,520 | none | clock tree, stopped at hand-in in the repair after it | none (the repair had brought the worst path to -0.3 ps, `u_arb.has_work`, flop to flop) | none | 2.0 GB so far | `pnr-grt-msl_qm` |
-| `msl_keystore` | 40,608 | 4,048 | 16 `fakeram7_256x256` | global route, stopped at hand-in in the router's 16th extra iteration of 30 | none (the repair after placement stood at -1,146.1 ps on `key.cp_revoked`, port to port) | none | 1.6 GB so far | `pnr-grt-msl_keystore` |
+| `msl_qm` | 113,872 | 8,520 | none | global route | -253.1 (flop to output port: `qcfg` status fields `sq_head`, `dropped`, `idle`, `error` and `cpl_error`, and `job.job_valid`, `fnrst.ack`) | +32.9 | 3.5 GB | `pnr-grt-msl_qm` |
+| `msl_keystore` | 40,608 | 4,048 | 16 `fakeram7_256x256` | global route ended with congestion (GRT-0116) after its 30 extra iterations at 40 % utilization; a run at 25 % was in clock-tree synthesis at hand-in | none | none | 3.1 GB | `pnr-grt-msl_keystore` |
 
 Every unit above was run on its RTL as it is on this tree. No ECO or metal
 patch was used, and the tree holds no such script.
@@ -626,9 +638,7 @@ patch was used, and the tree holds no such script.
   `eng[*].st_rd_valid`, `unload_wr.req_valid` and `entropy.ready`, the stage
   read handshake (`stage_rd.data_ready`, `job.job_ready`) and the key load
   data (`key.ld_valid`, `key.ld_data`). Each needs a register on one side
-  of the unit and the cycle figures that follow from it. `fnrst.ack` leaves
-  a flop and misses its 500 ps budget by the clock tree's insertion delay,
-  as the register block's outputs do.
+  of the unit and the cycle figures that follow from it.
 - `msl_rot_fuse` passes the fuse port through to the stager (`fuse_req_*`
   from `stage_fuse.req_*` and `stage_fuse.rsp_*` from `fuse_rsp_*`), and
   `msl_rot_regs` drives `job.job_valid` from its `ready` input. Both are
@@ -782,9 +792,9 @@ Each line is a failing test, a missed target or a feature not built yet.
 - Timing at 2.5 ns is not met in the unplaced netlists (table above).
   Routed in detail, `msl_entropy`, `msl_mmul_lane` and `msl_rot_stage_rd`
   meet it, and globally routed, `msl_dma`, `msl_seq` and `msl_scalar` do.
-  `msl_regs`, `msl_dispatch`, `msl_rot_fuse` and `msl_rot_regs` miss it,
-  and the runs of `msl_qm` and `msl_keystore` were stopped unfinished (the
-  placed table and its notes). `make
+  `msl_regs`, `msl_qm`, `msl_dispatch`, `msl_rot_fuse` and `msl_rot_regs`
+  miss it, and the global route of `msl_keystore` ended with congestion
+  (the placed table and its notes). `make
   synth-pke` finished once, on a copy of the tree from before this tree's
   multiplier split and new programs (4.9 million cells, 434,904 flops, 2.3 hours and 6.7 GB; a first run was
   stopped by the out-of-memory killer on the shared machine), but its static
@@ -958,17 +968,19 @@ Each line is a failing test, a missed target or a feature not built yet.
   inputs, and each request is taken one cycle later than before. The top
   level figures of this tree were measured with it. `m_axi_bready` takes one
   B response every other cycle at most.
-- The queue manager's completion request (`cpl_wr.req_valid`) depends
-  combinationally on `func_enable` and the reset set through a 64-to-1
-  select, a path from input ports to an output port. With those inputs at
-  20 % of the period and the output at half, 750 ps are left for the
-  select. The placement of `msl_qm` on this tree was stopped in the repair
-  after the clock tree, before global routing, so the unit has no timing
-  figure yet.
+- `msl_qm` misses at global route at -253.1 ps on outputs that leave
+  flops: the status fields of the queue configuration to the register block
+  (`sq_head`, `dropped`, `idle`, `error`, `cpl_error`), `job.job_valid` and
+  `fnrst.ack`. As in the register block, these outputs have 20 % of the
+  period and the clock tree's insertion delay at the launching flops is not
+  credited. The completion request (`cpl_wr.req_valid`), which depends on
+  `func_enable` and the reset set through a 64-to-1 select, is not among
+  the failing endpoints.
 - `msl_keystore` answers its key port (`rsv_*`, `cp_*`) in the cycle of the
-  request, so its repair after placement on this tree stood at -1,146.1 ps
-  on `key.cp_revoked`, a path from input ports to an output port. Its
-  global route was stopped unfinished.
+  request, paths from input ports to output ports (-1,146.1 ps after
+  placement on an earlier run). Its global route at the default 40 %
+  utilization ended with congestion after 30 extra iterations (2 h 34 min),
+  so the unit has no routed timing figure on this tree.
 - The dispatcher acks a reset set 138 to 142 cycles after the memory
   releases the last voided read beat or takes the held write data of a
   stopped unload, because the DMA sends the rest of an accepted write as
@@ -1014,8 +1026,14 @@ Each line is a failing test, a missed target or a feature not built yet.
   sequencer's ports, so the proof fails there, and no proof at a level
   where the tags are internal has been run. Row 33 does not build. Row 7's
   proof takes about 110 CPU-seconds, more than its bench would.
-- `make ci` took 79 CPU-minutes and 15 minutes of wall time on eight cores
-  on this tree (table above). The tree before the last two test additions
+- No clean-clone `.ci/run` was made on this tree. `make ci` in a worktree
+  of it, before the last root-of-trust bench and DMA proof changes, took
+  75 CPU-minutes (4,257 s user, 226 s system) and 17 minutes of wall time
+  with layout runs beside it: 3,723 verdicts passed and the 5 listed known
+  failures failed. `test-rot` (38 verdicts), `formal` and the coverage
+  report were run again after those changes and pass. The table's figure
+  (79 CPU-minutes) is from a clean clone of the previous tree, which had
+  fewer tests. That tree
   took 65 CPU-minutes and 27 minutes pinned to four cores while placement
   and routing runs used all eight, and earlier trees took 59 to 101
   CPU-minutes under other loads, so the figure moves by a third with the
