@@ -822,12 +822,9 @@ module msl_rot_tb_top;
   endtask
 
   // VERDICTS
-  // A section that names the monitors also fails on their findings in it.
-  // The monitors have verdicts of their own, and rot_all fails on any error
-  // that no section reported.
+  // A section that names the monitors also fails on their findings in it
   int section_errors;
   int section_monitor_errors;
-  int reported_errors = 0;
   string section_name;
 
   function automatic void section(input string name);
@@ -838,7 +835,6 @@ module msl_rot_tb_top;
 
   function automatic void verdict(input bit with_monitors = 0);
     int found = msl_tb_report::errors - section_errors;
-    reported_errors += found;
     if (with_monitors) found += reset_port_errors + hold_errors - section_monitor_errors;
     if (found == 0) $display("TEST rot_%s PASS", section_name);
     else $display("TEST rot_%s FAIL %0d errors", section_name, found);
@@ -2175,9 +2171,8 @@ module msl_rot_tb_top;
     else $display("TEST rot_valid_held FAIL %0d requests or responses withdrawn", hold_errors);
     $fclose(signature_file);
     begin
-      int outside = msl_tb_report::errors - reported_errors;
-      $display("TEST rot_all %s %0d errors outside the verdicts above",
-               outside == 0 ? "PASS" : "FAIL", outside);
+      int total = msl_tb_report::errors + reset_port_errors + hold_errors;
+      $display("TEST rot_all %s %0d errors", total == 0 ? "PASS" : "FAIL", total);
     end
   endtask
 
