@@ -33,12 +33,17 @@ $(foreach unit,regs window fuse stage_rd unload_wr job_mux,$(eval PNR_LISTS_msl_
 # pin slots of a die at two tracks a pin, so pins go on every track. The register block and the
 # queue manager also get a larger die.
 $(foreach unit,msl_regs msl_qm,$(eval PNR_UTIL_$(unit) := 25))
+
+# The key store's RAM rows are 512 bits wide, so its macros get the platform's halo of 10 um rather
+# than the engines' 2 um, to leave routing room for their data pins and the power straps between them.
+PNR_HALO_msl_keystore := 10 10
 PNR_PINS ?= -min_distance 1 -min_distance_in_tracks
 
 PNR_CORES ?= 4
 PNR_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/engine/config.mk) \
            WORK_HOME=$(PNR_WORK) DESIGN_NAME=$* PNR_LISTS="$(PNR_LISTS_$*)" CORNERS="$(PNR_CORNERS)" \
            NUM_CORES=$(PNR_CORES) $(if $(PNR_UTIL_$*),CORE_UTILIZATION=$(PNR_UTIL_$*)) \
+           $(if $(PNR_HALO_$*),MACRO_PLACE_HALO="$(PNR_HALO_$*)") \
            PLACE_PINS_ARGS="$(PNR_PINS)"
 
 .PHONY: pnr pnr-engine
