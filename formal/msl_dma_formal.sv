@@ -779,6 +779,9 @@ module msl_dma_formal
 
       logic [7:0] beats_owed[NUM_IDS];  // by the memory, as the slave and the AR path hold them
       logic [7:0] beats_wanted[NUM_IDS];  // by the DMA's per-ID request queues
+      logic [7:0] slave_beats[NUM_IDS];  // counted at AR and R takes
+      logic [7:0] track_beats[NUM_IDS];  // counted at request pushes and beat takes
+      logic [7:0] slave_queued[NUM_IDS];  // summed over the slave's bursts
       logic [7:0] lasts_out[NUM_IDS];  // last words formed and not yet delivered or dropped
       logic [7:0] ar_total;
       logic youngest_last[NUM_IDS];  // the youngest word of the ID on its way is a last word
@@ -809,6 +812,25 @@ module msl_dma_formal
         end
       end
 
+      // The harness also counts beats at the handshakes. Each queue sum is compared with a counter
+      // that moves by one term a cycle, which keeps the induction step of the read path small.
+      always_ff @(posedge clk) begin
+        for (int id = 0; id < NUM_IDS; id++) begin
+          if (!rst_n) begin
+            slave_beats[id] <= '0;
+            track_beats[id] <= '0;
+          end else begin
+            slave_beats[id] <= slave_beats[id] +
+              ((ar_take && m_axi_arid == axi_id_t'(id)) ? 8'(m_axi_arlen[3:0]) + 8'd1 : 8'd0) -
+              8'(r_take && r_id == axi_id_t'(id));
+            track_beats[id] <= track_beats[id] +
+              ((u_dma.u_rd.accept_keep && u_dma.u_rd.held_id[u_dma.u_rd.accept_port] == axi_id_t'(id)) ?
+               8'(u_dma.u_rd.accept_layout.beats) : 8'd0) -
+              8'(u_dma.u_rd.u_align.beat_take && u_dma.u_rd.u_align.beat_ids[id]);
+          end
+        end
+      end
+
       always_comb begin
         ar_total = '0;
         for (int id = 0; id < NUM_IDS; id++) begin
@@ -820,17 +842,21 @@ module msl_dma_formal
           if (u_dma.u_rd.split_busy && u_dma.u_rd.split_tag.id == axi_id_t'(id)) begin
             beats_owed[id] = beats_owed[id] + 8'(u_dma.u_rd.u_split.beats_left);
           end
+          beats_owed[id]   = beats_owed[id] + slave_beats[id];
+          slave_queued[id] = '0;
           for (int slot = 0; slot < SLAVE_DEPTH; slot++) begin
-            if (3'(slot) < ar_count[id]) begin
-              beats_owed[id] = beats_owed[id] + 8'(ar_len[id][2'(ar_head[id]+2'(slot))]) + 8'd1;
+            logic [1:0] distance;
+            distance = 2'(slot) - ar_head[id];
+            if (3'(distance) < ar_count[id]) begin
+              slave_queued[id] = slave_queued[id] + 8'(ar_len[id][slot]) + 8'd1;
             end
           end
-          beats_owed[id]   = beats_owed[id] - 8'(r_beat[id]);
           beats_wanted[id] = '0;
           for (int slot = 0; slot < msl_dma_pkg::RD_ID_DEPTH; slot++) begin
-            if (3'(slot) < u_dma.u_rd.u_track.count[id]) begin
-              beats_wanted[id] = beats_wanted[id] + 8'(u_dma.u_rd.u_track.entries[id][
-                RD_PTR_BITS'(u_dma.u_rd.u_track.rd_ptr[id]+RD_PTR_BITS'(slot))].layout.beats);
+            logic [RD_PTR_BITS-1:0] distance;
+            distance = RD_PTR_BITS'(slot) - u_dma.u_rd.u_track.rd_ptr[id];
+            if (3'(distance) < u_dma.u_rd.u_track.count[id]) begin
+              beats_wanted[id] = beats_wanted[id] + 8'(u_dma.u_rd.u_track.entries[id][slot].layout.beats);
             end
           end
           beats_wanted[id] = beats_wanted[id] - 8'(u_dma.u_rd.u_align.beat_index[id]);
@@ -918,7 +944,9 @@ module msl_dma_formal
             assert ((u_dma.u_rd.u_track.count[id] == '0) ? (u_dma.u_rd.u_align.beat_index[id] == '0) :
                   (u_dma.u_rd.u_align.beat_index[id] < u_dma.u_rd.u_track.entries[id][
                    u_dma.u_rd.u_track.rd_ptr[id]].layout.beats));
-            rd_beats : assert (beats_owed[id] == beats_wanted[id]);
+            rd_slave_beats : assert (slave_beats[id] == slave_queued[id] - 8'(r_beat[id]));
+            rd_track_beats : assert (track_beats[id] == beats_wanted[id]);
+            rd_beats : assert (beats_owed[id] == track_beats[id]);
             rd_lasts :
             assert (8'(u_dma.u_rd.u_track.open_reqs[id]) ==
                   8'(u_dma.u_rd.u_track.count[id]) + lasts_out[id]);
@@ -963,6 +991,7 @@ module msl_dma_formal
           if (u_dma.u_rd.ar_pending) rd_ar_len : assert (m_axi_arlen <= 8'd15);
           if (u_dma.u_rd.split_busy) rd_split_left : assert (u_dma.u_rd.u_split.beats_left != '0);
           if (u_dma.u_rd.u_align.beat_valid) begin
+            rd_beat_queued : assert (u_dma.u_rd.u_track.count[u_dma.u_rd.u_align.beat_id] != '0);
             rd_beat_ids :
             assert (u_dma.u_rd.u_align.beat_ids == NUM_IDS'(1) << u_dma.u_rd.u_align.beat_id);
           end

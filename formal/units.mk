@@ -98,9 +98,9 @@ formal-qm-progress: formal-setup
 formal-qm-prove: formal-setup
 	@$(call FORMAL_UNIT_RUN,qm,qm,prove,$(FORMAL_UNITS_LONG_LIMIT))
 
-# Each path alone, with the invariants of the harness. The write path is 1-inductive, and
-# bitwuzla proves it in seconds where yices does not finish the induction step. The induction step
-# of the read path has not finished.
+# Each path alone, with the invariants of the harness. Both paths are 1-inductive on bitwuzla,
+# where yices does not finish the induction step of the write path. The read path takes a few
+# minutes.
 formal-dma-prove: formal-setup
 	@status=0; $(call FORMAL_UNIT_RUN,dma,dma_wr,induct,$(FORMAL_UNITS_LONG_LIMIT),-G READS=0 -G STRENGTHEN=1) || status=1; \
 	  $(call FORMAL_UNIT_RUN,dma,dma_rd,induct,$(FORMAL_UNITS_LONG_LIMIT),-G WRITES=0 -G STRENGTHEN=1) || status=1; \
