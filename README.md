@@ -852,8 +852,8 @@ Each line is a failing test, a missed target or a feature not built yet.
   | `formal-qm-progress` | as `formal-qm`, no resets or tamper, every wait at most one cycle | no counterexample within 20 cycles | 10 s, cover 3 s |
   | `formal-keystore-ack` | as the FLR run, loads idle too, zeroize commands free | no counterexample within 40 cycles; the cover reaches the ack of a set whose own slot was marked again as its sweep ended (cycle 26); on the tree before the fix the bound failed at cycle 30 | 4 s, cover 1 s |
   | `formal-dispatch-deep` | as `formal-dispatch` | no counterexample within 18 cycles | 424 s |
-  | `formal-dma-prove`, writes | as `formal-dma`, reads idle, harness invariants on | every property holds in every reachable state (smtbmc bitwuzla, k-induction of length 1) | 14 s |
-  | `formal-dma-prove`, reads | as `formal-dma`, writes idle, harness invariants on, misaligned raw reads left out | not finished: the induction step of length 1 had no answer after 25 minutes on bitwuzla, 6 on z3 and about 4 each on yices and boolector; no counterexample within 9 cycles | |
+  | `formal-dma-prove`, writes | as `formal-dma`, reads idle, harness invariants on | every property holds in every reachable state (smtbmc bitwuzla, k-induction of length 1) | 19 s |
+  | `formal-dma-prove`, reads | as `formal-dma`, writes idle, harness invariants on, misaligned raw reads left out | every property holds in every reachable state (smtbmc bitwuzla, k-induction of length 1) | 140 s |
   | `formal-dma-read-once` | reads alone, one read, a memory and client that never wait | fails: a raw read of 28 bytes at 0xf1b4 delivers 3 of its 4 words and no last word (bound 24, cycle 27); with misaligned raw reads left out no counterexample within 30 cycles | 499 s wall |
   | `formal-dma-write-response` | writes alone, three writes of 1 to 16 bytes, no resets, clients that never wait, memory waits of at most one cycle, B in burst order | bound 28: no counterexample through cycle 30, stopped at 20 minutes in cycle 31 (run on a copy of the harness, not through make); bound 20 fails at cycle 25; the cover was not run | |
   | `formal-qm-prove` with the progress assumptions | as `formal-qm-progress` | abc pdr stopped at 20 minutes | |
@@ -920,12 +920,18 @@ Each line is a failing test, a missed target or a feature not built yet.
     induction step, so the proof runs on bitwuzla. With the write bound cut
     to 2 a copy of the harness fails at cycle 8 under the same assumptions.
     The read invariants tie the beats owed by the memory to the per-ID
-    queues and give each accepted request one last word. Their induction
-    step has not finished.
+    queues and give each accepted request one last word. The harness
+    counts each ID's beats at the AR, R, request and beat handshakes, and
+    each queue sum is compared with its counter rather than with the other
+    sum. Without the counters the induction step had no answer after 25
+    minutes on bitwuzla. With them the read path alone is inductive at
+    length 1. A copy of the harness whose counter leaves out one beat per
+    AR fails the induction step at once.
   - Not done: a bound on the time from a job's start to its end, a bound
-    that reaches an unload, the DMA's read path unbounded, and a write
-    response bound for any traffic. Only the key store's FLR model and the
-    DMA's write path are proved unbounded.
+    that reaches an unload, and a write response bound for any traffic.
+    Only the key store's FLR model and the two DMA paths, each alone, are
+    proved unbounded. The read proof leaves out misaligned raw reads, which
+    never end (see the known issues).
 - Function resets are served in sets (`test-top` cases `flr_all_vfs`,
   `flr_stagger`, `flr_meet` and `reset_alone`). The worst `flr_done` measured
   is 1,012 cycles, for a PF FLR that waited behind a set of VFs, and 708 for
