@@ -616,6 +616,8 @@ either corner.
 | `msl_dispatch` | 79,403 | 11,144 | none | global route | -475.1 (77 endpoints, all port to port) | +43.0 | 2.3 GB | `pnr-grt-msl_dispatch` |
 | `msl_rot_fuse` | 2,078 | 377 | none | global route | -113.7 (77 endpoints, all port to port) | +52.7 | 0.4 GB | `pnr-grt-msl_rot_fuse` |
 | `msl_rot_regs` | 4,810 | 724 | none | global route | -82.1 (1 endpoint, port to port) | +49.4 | 0.5 GB | `pnr-grt-msl_rot_regs` |
+| `msl_rot_fuse` and `msl_rot_stage_rd` (in `msl_rot_fuse_syn`) | 5,170 | 731 | none | global route | +564.1 | +52.6 | 0.5 GB | `pnr-grt-msl_rot_fuse_syn` |
+| `msl_rot_regs`, `msl_rot_fuse` and `msl_rot_stage_rd` (in `msl_rot_regs_syn`) | 10,162 | 1,455 | none | global route | +464.4 | +50.5 | 0.6 GB | `pnr-grt-msl_rot_regs_syn` |
 | `msl_qm` | 113,872 | 8,520 | none | global route | -253.1 (flop to output port: `qcfg` status fields `sq_head`, `dropped`, `idle`, `error` and `cpl_error`, and `job.job_valid`, `fnrst.ack`) | +32.9 | 3.5 GB | `pnr-grt-msl_qm` |
 | `msl_keystore` | 40,608 | 4,048 | 16 `fakeram7_256x256` | global route ended with congestion (GRT-0116) after its 30 extra iterations at 40 % utilization; a run at 25 % was in clock-tree synthesis at hand-in | none | none | 3.1 GB | `pnr-grt-msl_keystore` |
 
@@ -641,9 +643,24 @@ patch was used, and the tree holds no such script.
   of the unit and the cycle figures that follow from it.
 - `msl_rot_fuse` passes the fuse port through to the stager (`fuse_req_*`
   from `stage_fuse.req_*` and `stage_fuse.rsp_*` from `fuse_rsp_*`), and
-  `msl_rot_regs` drives `job.job_valid` from its `ready` input. Both are
-  paths from input ports to output ports. Timing the fuse loader and the
-  stager as one unit, or a register on one side, would remove them.
+  `msl_rot_regs` drives `job.job_valid` from its `ready` input. Alone, each
+  unit misses on these paths from input ports to output ports. The shells
+  in `syn/rot` time them as they run in `msl_pke_rot`. `msl_rot_fuse_syn`
+  holds the fuse loader and the stager, and `msl_rot_regs_syn` adds the
+  register front end to both, because `ready` is decoded from the fuse
+  loader's state. The units are wired as in `msl_pke_rot` with no register
+  added, and the outer ports keep the unit budgets. Both shells meet at
+  global route with no violating endpoint at either corner.
+- A path from a half-period input to a half-period output could not meet,
+  so none is left in either shell. The only paths from an input port to an
+  output port start at `rst_n` (20 % budget): `fuse_req_valid` and
+  `stage_rd.req_ready`, and in `msl_rot_regs_syn` also `s_axil_awready`,
+  `s_axil_wready`, `s_axil_arready`, `s_axil_bvalid`, `s_axil_rvalid` and
+  `irq`. The worst of them sets each shell's setup figure.
+- `load_job` and `bus_job` are outer ports of the shells. In the build they
+  meet in `msl_rot_job_mux`, which holds no flop, so its gates (the job
+  select and `job.end_ready` from `job.end_tag`) sit between two half-period
+  budgets and are not timed by any run in this table.
 - `msl_keystore` answers its key port (`rsv_*`, `cp_*`) in the cycle of the
   request, paths from input ports to output ports that the placement repair
   cannot close.
