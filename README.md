@@ -651,6 +651,9 @@ patch was used, and the tree holds no such script.
   loader's state. The units are wired as in `msl_pke_rot` with no register
   added, and the outer ports keep the unit budgets. Both shells meet at
   global route with no violating endpoint at either corner.
+  `make pnr-unit-msl_rot_fuse_syn` also took the first shell through
+  detailed routing, with every net routed and no DRC violation, at +585.3 ps
+  setup (WC) and +50.6 ps hold (BC), and 3.2 GB peak in the router.
 - A path from a half-period input to a half-period output could not meet,
   so none is left in either shell. The only paths from an input port to an
   output port start at `rst_n` (20 % budget): `fuse_req_valid` and
