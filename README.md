@@ -651,9 +651,12 @@ patch was used, and the tree holds no such script.
   loader's state. The units are wired as in `msl_pke_rot` with no register
   added, and the outer ports keep the unit budgets. Both shells meet at
   global route with no violating endpoint at either corner.
-  `make pnr-unit-msl_rot_fuse_syn` also took the first shell through
-  detailed routing, with every net routed and no DRC violation, at +585.3 ps
-  setup (WC) and +50.6 ps hold (BC), and 3.2 GB peak in the router.
+  Both shells were also taken through detailed routing, and each has every
+  net routed and no DRC violation. `make pnr-unit-msl_rot_fuse_syn` gave
+  +585.3 ps setup (WC) and +50.6 ps hold (BC) with 3.2 GB peak in the
+  router, and `make pnr-unit-msl_rot_regs_syn` (`PNR_CORES=1`) gave +467.5
+  and +48.6 with 3.4 GB peak, its router clearing its last violation in
+  the 19th iteration.
 - A path from a half-period input to a half-period output could not meet,
   so none is left in either shell. The only paths from an input port to an
   output port start at `rst_n` (20 % budget): `fuse_req_valid` and
