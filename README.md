@@ -609,6 +609,8 @@ either corner.
 | `msl_entropy` | 12,711 | 2,072 | none | detailed route, every net routed, no DRC violation | +250.4 | +53.9 | 5.0 GB | `pnr-unit-msl_entropy` |
 | `msl_mmul_lane` (in `msl_mmul_lane_syn`) | 25,929 | 1,180 | none | detailed route, every net routed, no DRC violation | +755.5 | +35.7 | 8.0 GB | `pnr-unit-msl_mmul_lane_syn` |
 | `msl_rot_stage_rd` | 2,878 | 340 | none | detailed route, every net routed, no DRC violation | +611.9 | +49.4 | 2.1 GB | `pnr-unit-msl_rot_stage_rd` |
+| `msl_rot_fuse` and `msl_rot_stage_rd` (in `msl_rot_fuse_syn`) | 5,170 | 731 | none | detailed route, every net routed, no DRC violation | +585.3 | +50.6 | 3.2 GB | `pnr-unit-msl_rot_fuse_syn` |
+| `msl_rot_regs`, `msl_rot_fuse` and `msl_rot_stage_rd` (in `msl_rot_regs_syn`) | 10,162 | 1,455 | none | detailed route, every net routed, no DRC violation | +467.5 | +48.6 | 3.4 GB | `pnr-unit-msl_rot_regs_syn` (`PNR_CORES=1`) |
 | `msl_dma` | 55,706 | 7,085 | none | global route | +68.9 | +36.2 | 1.5 GB | `pnr-grt-msl_dma` |
 | `msl_seq` (in `msl_seq_syn`) | 58,774 | 7,375 | none | global route | +1.9 | +31.2 | 2.6 GB | `pnr-grt-msl_seq_syn` |
 | `msl_scalar` (in `msl_scalar_syn`) | 61,278 | 7,191 | none | global route, on the tree before this landing (the unit is unchanged) | +188.4 | +28.4 | 1.8 GB | `pnr-grt-msl_scalar_syn` |
@@ -616,8 +618,6 @@ either corner.
 | `msl_dispatch` | 79,403 | 11,144 | none | global route | -475.1 (77 endpoints, all port to port) | +43.0 | 2.3 GB | `pnr-grt-msl_dispatch` |
 | `msl_rot_fuse` | 2,078 | 377 | none | global route | -113.7 (77 endpoints, all port to port) | +52.7 | 0.4 GB | `pnr-grt-msl_rot_fuse` |
 | `msl_rot_regs` | 4,810 | 724 | none | global route | -82.1 (1 endpoint, port to port) | +49.4 | 0.5 GB | `pnr-grt-msl_rot_regs` |
-| `msl_rot_fuse` and `msl_rot_stage_rd` (in `msl_rot_fuse_syn`) | 5,170 | 731 | none | global route | +564.1 | +52.6 | 0.5 GB | `pnr-grt-msl_rot_fuse_syn` |
-| `msl_rot_regs`, `msl_rot_fuse` and `msl_rot_stage_rd` (in `msl_rot_regs_syn`) | 10,162 | 1,455 | none | global route | +464.4 | +50.5 | 0.6 GB | `pnr-grt-msl_rot_regs_syn` |
 | `msl_qm` | 113,872 | 8,520 | none | global route | -253.1 (flop to output port: `qcfg` status fields `sq_head`, `dropped`, `idle`, `error` and `cpl_error`, and `job.job_valid`, `fnrst.ack`) | +32.9 | 3.5 GB | `pnr-grt-msl_qm` |
 | `msl_keystore` | 40,608 | 4,048 | 16 `fakeram7_256x256` | global route ended with congestion (GRT-0116) after its 30 extra iterations at 40 % utilization; a run at 25 % was in clock-tree synthesis at hand-in | none | none | 3.1 GB | `pnr-grt-msl_keystore` |
 
@@ -649,14 +649,11 @@ patch was used, and the tree holds no such script.
   holds the fuse loader and the stager, and `msl_rot_regs_syn` adds the
   register front end to both, because `ready` is decoded from the fuse
   loader's state. The units are wired as in `msl_pke_rot` with no register
-  added, and the outer ports keep the unit budgets. Both shells meet at
-  global route with no violating endpoint at either corner.
-  Both shells were also taken through detailed routing, and each has every
-  net routed and no DRC violation. `make pnr-unit-msl_rot_fuse_syn` gave
-  +585.3 ps setup (WC) and +50.6 ps hold (BC) with 3.2 GB peak in the
-  router, and `make pnr-unit-msl_rot_regs_syn` (`PNR_CORES=1`) gave +467.5
-  and +48.6 with 3.4 GB peak, its router clearing its last violation in
-  the 19th iteration.
+  added, and the outer ports keep the unit budgets. Both shells meet after
+  detailed routing (table above). At global route they gave +564.1/+52.6 ps
+  (`pnr-grt-msl_rot_fuse_syn`) and +464.4/+50.5 ps
+  (`pnr-grt-msl_rot_regs_syn`). The rows of the two units alone stay as the
+  record of the paths that a unit budget cannot time.
 - A path from a half-period input to a half-period output could not meet,
   so none is left in either shell. The only paths from an input port to an
   output port start at `rst_n` (20 % budget): `fuse_req_valid` and
