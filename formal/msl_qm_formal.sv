@@ -2,7 +2,9 @@
 module msl_qm_formal
   import msl_pkg::*;
 #(
-    parameter bit PROGRESS = 1'b0  // no resets or tamper, and bounded memory and dispatcher waits
+    parameter bit PROGRESS = 1'b0,  // no resets or tamper, and bounded memory and dispatcher waits
+    parameter bit STRENGTHEN = 1'b0,  // invariants for the unbounded progress proof
+    parameter bit RING_CHECKS = 1'b1  // ring order and completion checks
 ) (
     input logic clk,
 
@@ -450,37 +452,333 @@ module msl_qm_formal
   end
 
   // PROPERTIES
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_check
+  if (RING_CHECKS) begin : g_rings
+    for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_check
+      always_comb begin
+        if (rst_n && rd_request && rd_hit[q]) begin
+          descriptor_aligned : assert (desc_rd.req_addr[5:0] == '0);
+        end
+        if (rst_n && rd_request && rd_hit[q] && !rd_discard) begin
+          refetch_of_pending_slot : assert (!pending[q][rd_slot[q]]);
+          if (clean[q]) fetch_in_ring_order : assert (rd_slot[q] == fetch_next[q]);
+        end
+        if (rst_n && wr_request && wr_hit[q]) begin
+          completion_in_ring_order : assert (wr_index[q] == cpl_next[q]);
+          completion_aligned : assert (cpl_wr.req_addr[3:0] == '0);
+        end
+        // Nothing lost while the queue is clean and had no completion-write error
+        if (rst_n && clean[q] && !qcfg.cpl_error[q] && qcfg.idle[q] && !restart[q]) begin
+          fetched_descriptor_completed : assert (pending[q] == '0);
+        end
+      end
+    end
+
     always_comb begin
-      if (rst_n && rd_request && rd_hit[q]) begin
-        descriptor_aligned : assert (desc_rd.req_addr[5:0] == '0);
-      end
-      if (rst_n && rd_request && rd_hit[q] && !rd_discard) begin
-        refetch_of_pending_slot : assert (!pending[q][rd_slot[q]]);
-        if (clean[q]) fetch_in_ring_order : assert (rd_slot[q] == fetch_next[q]);
-      end
-      if (rst_n && wr_request && wr_hit[q]) begin
-        completion_in_ring_order : assert (wr_index[q] == cpl_next[q]);
-        completion_aligned : assert (cpl_wr.req_addr[3:0] == '0);
-      end
-      // Nothing lost while the queue is clean and had no completion-write error
-      if (rst_n && clean[q] && !qcfg.cpl_error[q] && qcfg.idle[q] && !restart[q]) begin
-        fetched_descriptor_completed : assert (pending[q] == '0);
+      if (rst_n) begin
+        if (rd_request) descriptor_address_known : assert (rd_hit != '0);
+        if (wr_request) completion_address_known : assert (wr_hit != '0);
+        if (wr_first_beat) begin
+          completion_queue : assert (beat_queue == cpl_queue);
+          one_completion_per_descriptor :
+          assert (pending[cpl_queue][beat_slot] || excused[cpl_queue][beat_slot]);
+          if (cpl_clean) completion_of_its_slot : assert (beat_slot == cpl_index);
+        end
+        if (wr_second_beat) completion_phase : assert (cpl_wr.data[56] == cpl_phase_expected);
       end
     end
   end
 
-  always_comb begin
-    if (rst_n) begin
-      if (rd_request) descriptor_address_known : assert (rd_hit != '0);
-      if (wr_request) completion_address_known : assert (wr_hit != '0);
-      if (wr_first_beat) begin
-        completion_queue : assert (beat_queue == cpl_queue);
-        one_completion_per_descriptor :
-        assert (pending[cpl_queue][beat_slot] || excused[cpl_queue][beat_slot]);
-        if (cpl_clean) completion_of_its_slot : assert (beat_slot == cpl_index);
+  // PROGRESS INVARIANTS
+  // These are asserted like every other property, so they are proved and never narrow the inputs.
+  // The last one bounds the cycles each watched entry still needs before its completion is taken.
+  if (PROGRESS && STRENGTHEN) begin : g_invariants
+    // Encodings of the state enums of the table, the fetch and the writer
+    localparam logic [2:0] ST_FREE = 3'd0;
+    localparam logic [2:0] ST_QUEUED = 3'd1;
+    localparam logic [2:0] ST_FETCH = 3'd2;
+    localparam logic [2:0] ST_DISPATCH = 3'd3;
+    localparam logic [2:0] ST_RUN = 3'd4;
+    localparam logic [2:0] ST_DONE = 3'd5;
+    localparam logic [2:0] ST_WRITE = 3'd6;
+    localparam logic [2:0] F_IDLE = 3'd0;
+    localparam logic [2:0] F_REQUEST = 3'd3;
+    localparam logic [2:0] F_DATA = 3'd4;
+    localparam logic [2:0] W_IDLE = 3'd0;
+    localparam logic [2:0] W_ENTRY = 3'd1;
+    localparam logic [2:0] W_QUEUE = 3'd2;
+    localparam logic [2:0] W_ADDR_LOW = 3'd3;
+    localparam logic [2:0] W_ADDR_HIGH = 3'd4;
+    localparam logic [2:0] W_REQUEST = 3'd5;
+    localparam logic [2:0] W_WORD_LOW = 3'd6;
+    localparam logic [2:0] W_WORD_HIGH = 3'd7;
+    localparam int unsigned MAX_WRITES = 4;
+
+    logic [2:0] entry_state[NUM_JOBS];
+    logic [4:0] distance[NUM_JOBS];  // to the next sequence number of its queue
+    logic [NUM_JOBS-1:0] live;
+    logic [NUM_JOBS-1:0] fetched;
+    logic [4:0] queue_entries[NUM_QUEUES];
+    logic [2:0] queued_entries;
+    logic [2:0] write_entries;
+    logic [2:0] fetch_state;
+    logic [2:0] write_state;
+    logic write_holds;  // entry taken, its request not yet accepted
+    logic write_beats;
+    logic [2:0] queued_count;
+    logic [2:0] outstanding_count;
+    job_t queued_at[NUM_JOBS];
+    job_t outstanding_at[MAX_WRITES];
+
+    always_comb begin
+      fetch_state       = 3'(u_qm.u_fetch.state);
+      write_state       = 3'(u_qm.u_cpl.state);
+      write_holds       = (write_state != W_IDLE) && (write_state < W_WORD_LOW);
+      write_beats       = (write_state == W_WORD_LOW) || (write_state == W_WORD_HIGH);
+      queued_count      = 3'(u_qm.u_queued.count);
+      outstanding_count = 3'(u_qm.u_cpl.u_outstanding.count);
+      queued_entries    = '0;
+      write_entries     = '0;
+      for (int q = 0; q < NUM_QUEUES; q++) queue_entries[q] = '0;
+      for (int e = 0; e < NUM_JOBS; e++) begin
+        entry_state[e] = 3'(u_qm.u_table.state[e]);
+        live[e] = (entry_state[e] != ST_FREE);
+        fetched[e] = (entry_state[e] >= ST_DISPATCH) && (entry_state[e] <= ST_WRITE);
+        distance[e] = u_qm.u_queues.next_seq[u_qm.entry_queue[e]] - u_qm.u_table.seq[e];
+        queued_at[e] = u_qm.u_queued.storage[job_t'(u_qm.u_queued.rd_ptr+job_t'(e))];
+        queued_entries = queued_entries + 3'(entry_state[e] == ST_QUEUED);
+        write_entries = write_entries + 3'(entry_state[e] == ST_WRITE);
+        if (live[e]) queue_entries[u_qm.entry_queue[e]] = queue_entries[u_qm.entry_queue[e]] + 5'd1;
       end
-      if (wr_second_beat) completion_phase : assert (cpl_wr.data[56] == cpl_phase_expected);
+      for (int i = 0; i < MAX_WRITES; i++) begin
+        outstanding_at[i] =
+            u_qm.u_cpl.u_outstanding.storage[2'(u_qm.u_cpl.u_outstanding.rd_ptr+2'(i))];
+      end
+    end
+
+    // REMAINING CYCLES
+    // Each bound falls by at least one a cycle while the longest waits seen stay the same. A
+    // longer wait raises the checker's bound by more than it raises these.
+    logic [31:0] wait_bound;
+    logic [31:0] job_bound;
+    logic [31:0] write_hold;
+    logic [31:0] writer_left;  // until the writer is idle
+    logic [31:0] done_left[NUM_JOBS];  // until the job has ended
+    logic [31:0] take_left[NUM_JOBS];
+    logic [31:0] retire_left[NUM_JOBS];
+    job_t ahead[NUM_JOBS];  // entries the round-robin may serve first
+    logic [1:0] position[NUM_JOBS];  // place among the outstanding writes
+
+    always_comb begin
+      wait_bound = 32'(wait_most);
+      job_bound  = 32'(job_most);
+      write_hold = 32'd8 + 32'd3 * wait_bound;
+
+      // Writer
+      case (write_state)
+        W_IDLE:      writer_left = '0;
+        W_ENTRY:     writer_left = 32'd7 + 32'd3 * wait_bound;
+        W_QUEUE:     writer_left = 32'd6 + 32'd3 * wait_bound;
+        W_ADDR_LOW:  writer_left = 32'd5 + 32'd3 * wait_bound;
+        W_ADDR_HIGH: writer_left = 32'd4 + 32'd3 * wait_bound;
+        W_REQUEST:   writer_left = 32'd3 + 32'd3 * wait_bound - 32'(u_progress.req_wait);
+        W_WORD_LOW: begin
+          writer_left = u_qm.u_cpl.status_offered ? 32'd3 :
+              32'd2 + 32'd2 * wait_bound - 32'(u_progress.data_wait);
+        end
+        default:     writer_left = 32'd1 + wait_bound - 32'(u_progress.data_wait);
+      endcase
+
+      // Dispatcher and round-robin
+      for (int e = 0; e < NUM_JOBS; e++) begin
+        ahead[e] = job_t'(e) - u_qm.u_table.ready_pointer - job_t'(1);
+        position[e] = '0;
+        for (int i = MAX_WRITES - 1; i >= 0; i--) begin
+          if (3'(i) < outstanding_count && outstanding_at[i] == job_t'(e)) position[e] = 2'(i);
+        end
+        case (entry_state[e])
+          ST_DISPATCH: done_left[e] = 32'd2 + 32'd2 * job_bound - 32'(u_progress.offer_wait);
+          ST_RUN:      done_left[e] = 32'd1 + job_bound - 32'(u_progress.run_age[e]);
+          default:     done_left[e] = '0;
+        endcase
+        take_left[e]   = '0;
+        retire_left[e] = '0;
+      end
+
+      // Oldest entry of each queue first, then each entry from the one before it
+      for (int rank = 0; rank < NUM_JOBS; rank++) begin
+        for (int e = 0; e < NUM_JOBS; e++) begin
+          if (live[e] && 32'(distance[e]) + 32'(rank) ==
+                         32'(u_qm.u_queues.inflight[u_qm.entry_queue[e]])) begin
+            if (rank == 0 && entry_state[e] == ST_DONE) begin
+              take_left[e] = writer_left + 32'(ahead[e]) * write_hold;
+            end else if (rank == 0) begin
+              take_left[e] = done_left[e] + 32'd4 * write_hold - 32'd1;
+            end
+            for (int f = 0; f < NUM_JOBS; f++) begin
+              if (rank != 0 && live[f] && u_qm.entry_queue[f] == u_qm.entry_queue[e] &&
+                  distance[f] == distance[e] + 5'd1) begin
+                take_left[e] = ((retire_left[f] > done_left[e]) ? retire_left[f] : done_left[e]) +
+                    32'd4 * write_hold;
+              end
+            end
+            if (entry_state[e] != ST_WRITE) begin
+              retire_left[e] = take_left[e] + write_hold + 32'd3 + 32'd4 * wait_bound;
+            end else if (write_state != W_IDLE && u_qm.u_cpl.entry == job_t'(e)) begin
+              retire_left[e] = writer_left + 32'd3 + 32'd4 * wait_bound;
+            end else begin
+              retire_left[e] = wait_bound - 32'(u_progress.rsp_wait) +
+                  32'(position[e]) * (wait_bound + 32'd1);
+            end
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        started : assert (past_valid);
+        reset_free : assert (!u_qm.reset_seen && !u_qm.tamper_q && !rd_voidable);
+
+        // Queued entries and fetch
+        queued_fifo :
+        assert (queued_count == queued_entries &&
+                              u_qm.u_queued.wr_ptr == u_qm.u_queued.rd_ptr + job_t'(queued_count));
+        fetch_state_known : assert (fetch_state <= F_DATA);
+        if (fetch_state != F_IDLE) begin
+          fetch_fields :
+          assert (u_qm.u_fetch.queue == u_qm.entry_queue[u_qm.u_fetch.entry] &&
+                                 u_qm.u_fetch.func == u_qm.entry_func[u_qm.u_fetch.entry]);
+        end
+        if (u_qm.u_fetch.out_full) begin
+          dispatch_fields :
+          assert (u_qm.u_fetch.out_func == u_qm.entry_func[u_qm.u_fetch.out_entry]);
+        end
+        fetch_request : assert (desc_rd.req_valid == (fetch_state == F_REQUEST));
+        if (fetch_state == F_DATA)
+          read_words :
+          assert (rd_words == 4'd8 - 4'(u_qm.u_fetch.word_count));
+          else read_idle : assert (rd_words == '0 && !rd_held);
+        if (!u_qm.u_fetch.out_full) offer_wait_clear : assert (u_progress.offer_wait == '0);
+
+        // Writer and the write model
+        if (write_state != W_IDLE)
+          writer_entry : assert (entry_state[u_qm.u_cpl.entry] == ST_WRITE);
+        if (write_state != W_IDLE && write_state != W_ENTRY) begin
+          writer_fields :
+          assert (u_qm.u_cpl.queue == u_qm.entry_queue[u_qm.u_cpl.entry] &&
+                                  u_qm.u_cpl.func == u_qm.entry_func[u_qm.u_cpl.entry]);
+        end
+        outstanding_fifo :
+        assert (write_entries == outstanding_count + 3'(write_holds) &&
+                                   u_qm.u_cpl.u_outstanding.wr_ptr ==
+                                   u_qm.u_cpl.u_outstanding.rd_ptr + 2'(outstanding_count));
+        if (write_beats) begin
+          outstanding_last :
+          assert (outstanding_count != '0 &&
+                                     outstanding_at[2'(outstanding_count-3'd1)] == u_qm.u_cpl.entry);
+        end
+        write_request : assert (u_qm.u_cpl.request_q == (write_state == W_REQUEST));
+        if (u_qm.u_cpl.status_offered) offered_in_beats : assert (write_beats);
+        write_beats_left :
+        assert (wr_beats == ((write_state == W_WORD_LOW) ? 2'd2 :
+                                                (write_state == W_WORD_HIGH) ? 2'd1 : 2'd0));
+        responses_owed :
+        assert (3'(wr_owed) == outstanding_count - 3'(write_beats) && u_progress.owed == wr_owed);
+        words_owed :
+        assert (u_progress.words_owed == write_beats &&
+                             u_progress.beat_high == (write_state == W_WORD_HIGH));
+        if (write_state != W_REQUEST) request_wait_clear : assert (u_progress.req_wait == '0);
+        if (u_qm.u_cpl.status_offered && write_state == W_WORD_LOW) begin
+          offered_after_wait : assert (u_progress.data_wait == 16'd1);
+        end
+        if (!write_beats) word_wait_clear : assert (u_progress.data_wait == '0);
+        if (wr_owed == '0) response_wait_clear : assert (u_progress.rsp_wait == '0);
+      end
+    end
+
+    for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+      always_comb begin
+        if (rst_n) queue_count : assert (u_qm.u_queues.inflight[q] == queue_entries[q]);
+      end
+    end
+
+    // Queued and outstanding entries in order
+    for (genvar i = 0; i < NUM_JOBS; i++) begin : g_place
+      always_comb begin
+        if (rst_n && 3'(i) < queued_count)
+          queued_entry : assert (entry_state[queued_at[i]] == ST_QUEUED);
+        if (rst_n && 3'(i) < outstanding_count) begin
+          outstanding_entry : assert (entry_state[outstanding_at[i]] == ST_WRITE);
+          if (write_holds) outstanding_not_held : assert (outstanding_at[i] != u_qm.u_cpl.entry);
+        end
+      end
+
+      for (genvar j = i + 1; j < NUM_JOBS; j++) begin : g_later
+        always_comb begin
+          if (rst_n && 3'(j) < queued_count) begin
+            queued_unique : assert (queued_at[i] != queued_at[j]);
+            if (u_qm.entry_queue[queued_at[i]] == u_qm.entry_queue[queued_at[j]]) begin
+              queued_in_order : assert (distance[queued_at[i]] > distance[queued_at[j]]);
+            end
+          end
+          if (rst_n && 3'(j) < outstanding_count) begin
+            outstanding_unique : assert (outstanding_at[i] != outstanding_at[j]);
+          end
+        end
+      end
+    end
+
+    // Entries
+    for (genvar e = 0; e < NUM_JOBS; e++) begin : g_entry
+      always_comb begin
+        if (rst_n) begin
+          entry_kept :
+          assert (!u_qm.entry_dropped[e] && !u_qm.entry_tamper[e] &&
+                               !u_qm.u_table.run_tamper[e] && !u_qm.u_table.held[e]);
+          entry_state_known : assert (entry_state[e] <= ST_WRITE);
+          if (live[e]) begin
+            sequence_in_window :
+            assert (distance[e] != '0 &&
+                                         distance[e] <= u_qm.u_queues.inflight[u_qm.entry_queue[e]]);
+            oldest_entry :
+            assert (u_qm.u_table.oldest[e] ==
+                                   (distance[e] == u_qm.u_queues.inflight[u_qm.entry_queue[e]]));
+          end else begin
+            free_not_oldest : assert (!u_qm.u_table.oldest[e]);
+          end
+          if (entry_state[e] == ST_WRITE) writing_oldest : assert (u_qm.u_table.oldest[e]);
+          fetch_entry :
+          assert ((entry_state[e] == ST_FETCH) ==
+                                (fetch_state != F_IDLE && u_qm.u_fetch.entry == job_t'(e)));
+          dispatch_entry :
+          assert ((entry_state[e] == ST_DISPATCH) ==
+                                   (u_qm.u_fetch.out_full && u_qm.u_fetch.out_entry == job_t'(e)));
+          job_running :
+          assert (running[e] == (entry_state[e] == ST_RUN) &&
+                                u_progress.running[e] == (entry_state[e] == ST_RUN));
+          if (!u_progress.running[e]) run_age_clear : assert (u_progress.run_age[e] == '0);
+          watched_entry :
+          assert (progress_watched[e] == ((entry_state[e] >= ST_DISPATCH) &&
+                                                         (entry_state[e] <= ST_DONE)));
+          if (progress_watched[e]) begin
+            taken_in_time : assert (32'(progress_age[e]) + take_left[e] < progress_bound);
+          end
+        end
+      end
+
+      for (genvar f = 0; f < NUM_JOBS; f++) begin : g_other
+        if (e != f) begin : g_pair
+          always_comb begin
+            if (rst_n && live[e] && live[f] && u_qm.entry_queue[e] == u_qm.entry_queue[f]) begin
+              sequence_unique : assert (distance[e] != distance[f]);
+              // An older entry of the queue is at least as far along
+              if (distance[f] > distance[e] && (entry_state[e] == ST_FETCH || fetched[e])) begin
+                older_fetched_first : assert (fetched[f]);
+              end
+            end
+          end
+        end
+      end
     end
   end
 
