@@ -3,8 +3,7 @@ module msl_qm_formal
   import msl_pkg::*;
 #(
     parameter bit PROGRESS = 1'b0,  // no resets or tamper, and bounded memory and dispatcher waits
-    parameter bit STRENGTHEN = 1'b0,  // invariants for the unbounded progress proof
-    parameter bit RING_CHECKS = 1'b1  // ring order and completion checks
+    parameter bit STRENGTHEN = 1'b0  // invariants for the unbounded progress proof
 ) (
     input logic clk,
 
@@ -452,45 +451,43 @@ module msl_qm_formal
   end
 
   // PROPERTIES
-  if (RING_CHECKS) begin : g_rings
-    for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_check
-      always_comb begin
-        if (rst_n && rd_request && rd_hit[q]) begin
-          descriptor_aligned : assert (desc_rd.req_addr[5:0] == '0);
-        end
-        if (rst_n && rd_request && rd_hit[q] && !rd_discard) begin
-          refetch_of_pending_slot : assert (!pending[q][rd_slot[q]]);
-          if (clean[q]) fetch_in_ring_order : assert (rd_slot[q] == fetch_next[q]);
-        end
-        if (rst_n && wr_request && wr_hit[q]) begin
-          completion_in_ring_order : assert (wr_index[q] == cpl_next[q]);
-          completion_aligned : assert (cpl_wr.req_addr[3:0] == '0);
-        end
-        // Nothing lost while the queue is clean and had no completion-write error
-        if (rst_n && clean[q] && !qcfg.cpl_error[q] && qcfg.idle[q] && !restart[q]) begin
-          fetched_descriptor_completed : assert (pending[q] == '0);
-        end
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_check
+    always_comb begin
+      if (rst_n && rd_request && rd_hit[q]) begin
+        descriptor_aligned : assert (desc_rd.req_addr[5:0] == '0);
+      end
+      if (rst_n && rd_request && rd_hit[q] && !rd_discard) begin
+        refetch_of_pending_slot : assert (!pending[q][rd_slot[q]]);
+        if (clean[q]) fetch_in_ring_order : assert (rd_slot[q] == fetch_next[q]);
+      end
+      if (rst_n && wr_request && wr_hit[q]) begin
+        completion_in_ring_order : assert (wr_index[q] == cpl_next[q]);
+        completion_aligned : assert (cpl_wr.req_addr[3:0] == '0);
+      end
+      // Nothing lost while the queue is clean and had no completion-write error
+      if (rst_n && clean[q] && !qcfg.cpl_error[q] && qcfg.idle[q] && !restart[q]) begin
+        fetched_descriptor_completed : assert (pending[q] == '0);
       end
     end
+  end
 
-    always_comb begin
-      if (rst_n) begin
-        if (rd_request) descriptor_address_known : assert (rd_hit != '0);
-        if (wr_request) completion_address_known : assert (wr_hit != '0);
-        if (wr_first_beat) begin
-          completion_queue : assert (beat_queue == cpl_queue);
-          one_completion_per_descriptor :
-          assert (pending[cpl_queue][beat_slot] || excused[cpl_queue][beat_slot]);
-          if (cpl_clean) completion_of_its_slot : assert (beat_slot == cpl_index);
-        end
-        if (wr_second_beat) completion_phase : assert (cpl_wr.data[56] == cpl_phase_expected);
+  always_comb begin
+    if (rst_n) begin
+      if (rd_request) descriptor_address_known : assert (rd_hit != '0);
+      if (wr_request) completion_address_known : assert (wr_hit != '0);
+      if (wr_first_beat) begin
+        completion_queue : assert (beat_queue == cpl_queue);
+        one_completion_per_descriptor :
+        assert (pending[cpl_queue][beat_slot] || excused[cpl_queue][beat_slot]);
+        if (cpl_clean) completion_of_its_slot : assert (beat_slot == cpl_index);
       end
+      if (wr_second_beat) completion_phase : assert (cpl_wr.data[56] == cpl_phase_expected);
     end
   end
 
   // PROGRESS INVARIANTS
   // These are asserted like every other property, so they are proved and never narrow the inputs.
-  // The last one bounds the cycles each watched entry still needs before its completion is taken.
+  // taken_in_time bounds the cycles each watched entry still needs before its completion is taken.
   if (PROGRESS && STRENGTHEN) begin : g_invariants
     // Encodings of the state enums of the table, the fetch and the writer
     localparam logic [2:0] ST_FREE = 3'd0;
@@ -777,6 +774,140 @@ module msl_qm_formal
               end
             end
           end
+        end
+      end
+    end
+
+    // RING INVARIANTS
+    localparam logic [2:0] F_ADDR_HIGH = 3'd2;
+
+    logic [NUM_JOBS-1:0] requested;
+    logic [NUM_JOBS-1:0] first_beat_done;
+    logic [NUM_JOBS-1:0] reserved;
+    logic [RING_SLOTS-1:0] expected_pending[NUM_QUEUES];
+    logic [RING_SLOTS-1:0] unrequested_slots[NUM_QUEUES];
+    ring_idx_t unrequested[NUM_QUEUES];
+    ring_idx_t unreserved[NUM_QUEUES];
+    logic [NUM_QUEUES-1:0] reserved_to_request;
+    logic writer_reserved;
+
+    always_comb begin
+      writer_reserved = (write_state >= W_ADDR_LOW);
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        expected_pending[q] = '0;
+        unrequested_slots[q] = '0;
+        unrequested[q] = '0;
+        unreserved[q] = '0;
+        reserved_to_request[q] = writer_reserved && (write_state <= W_REQUEST) &&
+            (u_qm.u_cpl.queue == queue_t'(q));
+      end
+      for (int e = 0; e < NUM_JOBS; e++) begin
+        requested[e] = fetched[e] || (entry_state[e] == ST_FETCH && fetch_state == F_DATA);
+        first_beat_done[e] = (entry_state[e] == ST_WRITE) &&
+            !(write_state != W_IDLE && write_state != W_WORD_HIGH && u_qm.u_cpl.entry == job_t'(e));
+        reserved[e] = (entry_state[e] == ST_WRITE) &&
+            !(u_qm.u_cpl.entry == job_t'(e) && (write_state == W_ENTRY || write_state == W_QUEUE));
+        if (live[e] && requested[e] && !first_beat_done[e]) begin
+          expected_pending[u_qm.entry_queue[e]][u_qm.entry_slot[e]] = 1'b1;
+        end
+        if (live[e] && !requested[e]) begin
+          unrequested_slots[u_qm.entry_queue[e]][u_qm.entry_slot[e]] = 1'b1;
+          unrequested[u_qm.entry_queue[e]] = unrequested[u_qm.entry_queue[e]] + ring_idx_t'(1);
+        end
+        if (live[e] && !reserved[e]) begin
+          unreserved[u_qm.entry_queue[e]] = unreserved[u_qm.entry_queue[e]] + ring_idx_t'(1);
+        end
+      end
+    end
+
+    for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_ring_queue
+      always_comb begin
+        if (rst_n) begin
+          queue_clean : assert (clean[q] && excused[q] == '0);
+          fetch_next_slot : assert (fetch_next[q] == u_qm.u_queues.sq_fetch[q] - unrequested[q]);
+          pending_slots : assert ((pending[q] & expected_pending[q]) == expected_pending[q]);
+          if (u_qm.u_queues.cpl_error[q]) begin
+            // Jobs skipped after a completion error leave their slots pending
+            stale_pending :
+            assert ((pending[q] & unrequested_slots[q]) == '0 && u_qm.u_queues.error[q]);
+          end else begin
+            pending_exact : assert (pending[q] == expected_pending[q]);
+            cq_tail_slot :
+            assert (u_qm.u_queues.cq_tail[q] == u_qm.u_queues.sq_fetch[q] - unreserved[q]);
+          end
+          cpl_next_tail :
+          assert (cpl_next[q] == u_qm.u_queues.cq_tail[q] - ring_idx_t'(reserved_to_request[q]));
+          cpl_phase_tail :
+          assert (cpl_phase[q] == (u_qm.u_queues.phase[q] ^
+                                   (reserved_to_request[q] && u_qm.u_queues.cq_tail[q] == '0)));
+        end
+      end
+    end
+
+    for (genvar e = 0; e < NUM_JOBS; e++) begin : g_entry_slot
+      ring_idx_t next_slot;
+
+      assign next_slot = u_qm.u_queues.sq_fetch[u_qm.entry_queue[e]];
+
+      always_comb begin
+        if (rst_n && live[e]) begin
+          entry_slot_order : assert (u_qm.entry_slot[e] == next_slot - ring_idx_t'(distance[e]));
+        end
+      end
+    end
+
+    // Descriptor and completion addresses
+    queue_t fetch_queue;
+    queue_t write_queue;
+    ring_idx_t fetch_slot;
+    ring_idx_t write_tail;
+
+    assign fetch_queue = u_qm.u_fetch.queue;
+    assign write_queue = u_qm.u_cpl.queue;
+    assign fetch_slot  = u_qm.u_fetch.slot;
+    assign write_tail  = u_qm.u_cpl.tail;
+
+    always_comb begin
+      if (rst_n) begin
+        if (fetch_state != F_IDLE) begin
+          fetch_entry_slot : assert (fetch_slot == u_qm.entry_slot[u_qm.u_fetch.entry]);
+        end
+        if (fetch_state == F_ADDR_HIGH) begin
+          fetch_address_low :
+          assert ({u_qm.u_fetch.addr_carry, u_qm.u_fetch.addr_low} ==
+                  {1'b0, SQ_BASE[fetch_queue][17:6]} + 13'(fetch_slot));
+          fetch_address_high : assert (u_qm.u_fetch.base_high == SQ_BASE[fetch_queue][63:18]);
+        end
+        if (fetch_state == F_REQUEST || fetch_state == F_DATA) begin
+          fetch_address :
+          assert (desc_rd.req_addr == SQ_BASE[fetch_queue] + 64'(fetch_slot) * 64'd64);
+        end
+
+        if (write_state != W_IDLE && write_state != W_ENTRY) begin
+          writer_slot : assert (u_qm.u_cpl.slot == u_qm.entry_slot[u_qm.u_cpl.entry]);
+        end
+        if (writer_reserved) begin
+          writer_base : assert (u_qm.u_cpl.base == CQ_BASE[write_queue][63:4]);
+          writer_index : assert (write_tail == u_qm.u_cpl.slot);
+          writer_head : assert (u_qm.u_cpl.head_after == u_qm.u_cpl.slot + ring_idx_t'(1));
+        end
+        if (writer_reserved && write_state <= W_REQUEST) begin
+          writer_tail : assert (write_tail == cpl_next[write_queue]);
+          writer_phase : assert (u_qm.u_cpl.tail_phase == cpl_phase[write_queue]);
+        end
+        if (write_state == W_ADDR_HIGH) begin
+          writer_address_low :
+          assert ({u_qm.u_cpl.addr_carry, u_qm.u_cpl.addr_low} ==
+                  {1'b0, u_qm.u_cpl.base[15:4]} + 13'(write_tail));
+        end
+        if (write_state >= W_REQUEST) begin
+          writer_address :
+          assert (cpl_wr.req_addr == CQ_BASE[write_queue] + 64'(write_tail) * 64'd16);
+        end
+        if (write_beats) begin
+          writer_request :
+          assert (cpl_queue == write_queue && cpl_index == write_tail && cpl_clean &&
+                  cpl_phase_expected == u_qm.u_cpl.tail_phase);
         end
       end
     end

@@ -30,7 +30,7 @@ FORMAL_DISPATCH_RTL := rtl/pkg/msl_curve_pkg.sv rtl/pkg/msl_ucode_pkg.sv $(filte
 
 .PHONY: formal formal-long formal-setup formal-qm formal-qm-deep formal-dma formal-qm-prove formal-dma-prove \
         formal-keystore formal-keystore-deep formal-dispatch formal-dispatch-deep formal-keystore-prove \
-        formal-keystore-ack formal-qm-progress formal-qm-progress-prove formal-keystore-flr-prove \
+        formal-keystore-ack formal-qm-progress formal-keystore-flr-prove \
         formal-dma-read-once formal-dma-write-response
 
 TESTS += formal
@@ -91,14 +91,11 @@ formal-dispatch: formal-setup
 formal-qm-deep: formal-setup
 	@$(call FORMAL_UNIT_RUN,qm,qm_deep,bmc,$(FORMAL_UNITS_LONG_LIMIT))
 
-# Fetch to completion with bounded memory and dispatcher waits, to the first completion take
+# Fetch to completion and the ring checks with bounded memory and dispatcher waits, at every depth.
+# The harness invariants make every property 1-inductive, and the cover shows that the assumptions
+# still let a completion be taken.
 formal-qm-progress: formal-setup
-	@$(call FORMAL_UNIT_BOUND_AND_COVER,qm,qm_progress,bmc,$(FORMAL_UNITS_LONG_LIMIT),-G PROGRESS=1)
-
-# The same assumptions with the harness invariants on and the ring checks off. The invariants make
-# the bound 1-inductive, and the cover shows the assumptions still let a completion be taken.
-formal-qm-progress-prove: formal-setup
-	@$(call FORMAL_UNIT_BOUND_AND_COVER,qm,qm_progress_proof,induct,$(FORMAL_UNITS_LONG_LIMIT),-G PROGRESS=1 -G STRENGTHEN=1 -G RING_CHECKS=0)
+	@$(call FORMAL_UNIT_BOUND_AND_COVER,qm,qm_progress,induct,$(FORMAL_UNITS_LONG_LIMIT),-G PROGRESS=1 -G STRENGTHEN=1)
 
 formal-qm-prove: formal-setup
 	@$(call FORMAL_UNIT_RUN,qm,qm,prove,$(FORMAL_UNITS_LONG_LIMIT))
@@ -142,4 +139,4 @@ formal-keystore-flr-prove: formal-setup
 	@$(call FORMAL_UNIT_RUN,keystore,keystore_flr,prove,$(FORMAL_UNITS_LONG_LIMIT),-G SWEEP_ONLY=1)
 
 formal-long: formal-qm-deep formal-keystore-deep formal-dispatch-deep formal-qm-prove formal-dma-prove formal-keystore-prove \
-             formal-keystore-ack formal-qm-progress formal-qm-progress-prove formal-keystore-flr-prove
+             formal-keystore-ack formal-qm-progress formal-keystore-flr-prove

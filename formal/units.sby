@@ -2,11 +2,9 @@
 qm_bmc qm bmc
 qm_deep_bmc qm_deep bmc
 qm_prove qm prove
-qm_progress_bmc qm_progress bmc
+qm_progress_induct qm_progress induct
 qm_progress_cover qm_progress cover
 qm_progress_prove qm_progress prove
-qm_progress_proof_induct qm_progress_proof induct
-qm_progress_proof_cover qm_progress_proof cover
 dma_rd_bmc dma_rd bmc
 dma_wr_bmc dma_wr bmc
 dma_prove dma prove
@@ -34,10 +32,8 @@ dispatch_deep_cover dispatch_deep cover
 bmc: mode bmc
 qm_bmc: depth 18
 qm_deep_bmc: depth 28
-qm_progress_bmc: depth 20
+qm_progress_induct: depth 1
 qm_progress_cover: depth 20
-qm_progress_proof_induct: depth 1
-qm_progress_proof_cover: depth 20
 dma_rd_bmc: depth 11
 dma_wr_bmc: depth 16
 dma_wr_induct: depth 1
@@ -75,7 +71,6 @@ induct: smtbmc bitwuzla
 qm: read_rtlil qm_model.il
 qm_deep: read_rtlil qm_deep_model.il
 qm_progress: read_rtlil qm_progress_model.il
-qm_progress_proof: read_rtlil qm_progress_proof_model.il
 dma_rd: read_rtlil dma_rd_model.il
 dma_wr: read_rtlil dma_wr_model.il
 dma: read_rtlil dma_model.il
@@ -92,7 +87,6 @@ dispatch_deep: read_rtlil dispatch_deep_model.il
 qm: qm_model.il
 qm_deep: qm_deep_model.il
 qm_progress: qm_progress_model.il
-qm_progress_proof: qm_progress_proof_model.il
 dma_rd: dma_rd_model.il
 dma_wr: dma_wr_model.il
 dma: dma_model.il
