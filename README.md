@@ -303,7 +303,7 @@ pass.
 | `test-regs`, `test-qm`, `test-dma`, `test-entropy` | the host units with models of their neighbours, among them completion writes answered with DECERR and SLVERR (`cpl_errors`), and a completion abandoned by an FLR at each step of the writer while another function's response returns (`qm_cpl_abandon_meets_response`) |
 | `test-dispatch`, `test-dispatch-one-engine`, `test-keystore` | the dispatcher and key store with models of the queue manager, DMA, entropy source and engines, on four engines and on one, including tamper, function resets, zeroize commands and held readies placed in single cycles of the decoder, stager, contexts and unloader, an end held in the end register across each kind of reset (`reset_meets_end`), a tamper rise in the decoder's decide cycle, in its wait for queue room and in a KEY_LOAD's wait for its reservation (`dispatch_tamper_before_push`, `dispatch_tamper_in_reserve`), and key store copies held by a commit and a sweep. The four-engine build leaves EC_KEYGEN at P-384 out of its program table to check NOT_SUPPORTED, and the one-engine build lists it |
 | `test-ossl-dpi` | the OpenSSL DPI-C library against known answers |
-| `formal` | bounded proofs of the queue manager, the DMA, the key store and the dispatcher on reduced packages (`formal-qm`, `formal-dma`, `formal-keystore`, `formal-dispatch`), each with a cover run that shows what its bound reaches; `formal-long` (outside CI) runs the queue manager to 28 cycles abc pdr on the queue manager harness and k-induction on each path of the DMA harness |
+| `formal` | bounded proofs of the queue manager, the DMA, the key store and the dispatcher on reduced packages (`formal-qm`, `formal-dma`, `formal-keystore`, `formal-dispatch`), each with a cover run that shows what its bound reaches; `formal-long` (outside CI) runs the queue manager to 28 cycles, abc pdr on the queue manager harness, k-induction of the queue manager under bounded waits and k-induction on each path of the DMA harness |
 
 Signatures produced by `test-top`, `test-rot`, `test-engine-sign` and
 `test-engine-rsa` are verified again by Python `cryptography` inside the
@@ -754,9 +754,9 @@ Each line is a failing test, a missed target or a feature not built yet.
   `msl_qm_chk`, run by `test-qm`) is computed from the longest memory and
   dispatcher waits seen. In `test-qm` it came to 455,282 cycles against an
   oldest entry of 728, so it catches only a hang. Its proof
-  (`formal-qm-progress`, outside CI) reaches the first completion take at
-  cycle 19 and has no counterexample within 20 cycles, where no entry is old
-  enough for the bound to matter.
+  (`formal-qm-progress`, outside CI) holds only with every memory and
+  dispatcher wait at most one cycle, no resets or tamper, and the reduced
+  sizes of `formal-qm`. Longer waits and the full sizes are not proved.
 - `msl_opram` grants a RAM port in the cycle of the request, so `rd_req`,
   `rd_addr` and `rd_mask` reach `rd_gnt` (and the write side `wr_gnt`) with
   no budget under the half-and-half port split. A grant decided a cycle
@@ -849,14 +849,14 @@ Each line is a failing test, a missed target or a feature not built yet.
   | target | sizes | result | CPU |
   |---|---|---|---|
   | `formal-keystore-flr-prove` | as the FLR run | every property holds in every reachable state (abc pdr) | 188 s |
-  | `formal-qm-progress` | as `formal-qm`, no resets or tamper, every wait at most one cycle | no counterexample within 20 cycles | 10 s, cover 3 s |
+  | `formal-qm-progress` | as `formal-qm`, no resets or tamper, every wait at most one cycle, harness invariants on | every property holds in every reachable state, the ring checks and `completion_within_bound` among them (smtbmc bitwuzla, k-induction of length 1); the cover reaches the first completion take at cycle 19 | 55 s, cover 5 s |
   | `formal-keystore-ack` | as the FLR run, loads idle too, zeroize commands free | no counterexample within 40 cycles; the cover reaches the ack of a set whose own slot was marked again as its sweep ended (cycle 26); on the tree before the fix the bound failed at cycle 30 | 4 s, cover 1 s |
   | `formal-dispatch-deep` | as `formal-dispatch` | no counterexample within 18 cycles | 424 s |
   | `formal-dma-prove`, writes | as `formal-dma`, reads idle, harness invariants on | every property holds in every reachable state (smtbmc bitwuzla, k-induction of length 1) | 14 s |
   | `formal-dma-prove`, reads | as `formal-dma`, writes idle, harness invariants on, misaligned raw reads left out | not finished: the induction step of length 1 had no answer after 25 minutes on bitwuzla, 6 on z3 and about 4 each on yices and boolector; no counterexample within 9 cycles | |
   | `formal-dma-read-once` | reads alone, one read, a memory and client that never wait | fails: a raw read of 28 bytes at 0xf1b4 delivers 3 of its 4 words and no last word (bound 24, cycle 27); with misaligned raw reads left out no counterexample within 30 cycles | 499 s wall |
   | `formal-dma-write-response` | writes alone, three writes of 1 to 16 bytes, no resets, clients that never wait, memory waits of at most one cycle, B in burst order | bound 28: no counterexample through cycle 30, stopped at 20 minutes in cycle 31 (run on a copy of the harness, not through make); bound 20 fails at cycle 25; the cover was not run | |
-  | `formal-qm-prove` with the progress assumptions | as `formal-qm-progress` | abc pdr stopped at 20 minutes | |
+  | `formal-qm-prove` with the progress assumptions | as `formal-qm-progress` | abc pdr stopped at 20 minutes; not run again after `formal-qm-progress` closed by induction | |
 
   - Queue manager. Descriptor reads and completion writes of each queue
     follow ring order, each completion names its own SQ slot and phase, a
@@ -868,6 +868,23 @@ Each line is a failing test, a missed target or a feature not built yet.
     (outside CI) runs the harness to 28 cycles and has not finished (stopped
     in step 27 after 85 minutes on this tree, with no counterexample through
     step 26).
+
+    Under the progress assumptions (no resets or tamper, every memory and
+    dispatcher wait at most one cycle) `formal-qm-progress` proves every
+    property of the harness at every depth, the ring checks and the
+    fetch-to-completion bound among them. Its harness invariants
+    (`STRENGTHEN`) tie the job table to the queue counts, the sequence
+    numbers, both FIFOs, the fetch and writer states, the ring tracking of
+    the harness and the memory and dispatcher models. `taken_in_time` gives
+    each watched entry an upper bound on the cycles it still needs before
+    its take, built from the writer's state, the round-robin pointer and the
+    entries ahead of it in its queue, and asserts that its age plus that
+    bound stays below the checker's bound. The invariants are asserted, so
+    they add no assumption. Scratch copies of the RTL with fixed-priority
+    completion takes, a completion head one slot too far and a CQ phase that
+    flips at the wrong tail each made the induction fail. Resets, tamper
+    and longer waits are still covered only by the bounds of `formal-qm` and
+    `formal-qm-deep`.
   - DMA. At most 16 reads and 8 writes are outstanding on AXI, an accepted
     request gets at most one last word or response, no word of a voided ID
     or of a reset function reaches its client, and an ID shown idle has no
