@@ -880,7 +880,8 @@ Each line is a failing test, a missed target or a feature not built yet.
     its take, built from the writer's state, the round-robin pointer and the
     entries ahead of it in its queue, and asserts that its age plus that
     bound stays below the checker's bound. The invariants are asserted, so
-    they add no assumption. Scratch copies of the RTL with fixed-priority
+    they add no assumption. The same model also closes with yices at length 2
+    (623 CPU-seconds, run by hand outside make). Scratch copies of the RTL with fixed-priority
     completion takes, a completion head one slot too far and a CQ phase that
     flips at the wrong tail each made the induction fail. Resets, tamper
     and longer waits are still covered only by the bounds of `formal-qm` and
