@@ -91,9 +91,11 @@ formal-dispatch: formal-setup
 formal-qm-deep: formal-setup
 	@$(call FORMAL_UNIT_RUN,qm,qm_deep,bmc,$(FORMAL_UNITS_LONG_LIMIT))
 
-# Fetch to completion with bounded memory and dispatcher waits, to the first completion take
+# Fetch to completion and the ring checks with bounded memory and dispatcher waits, at every depth.
+# The harness invariants make every property 1-inductive, and the cover shows that the assumptions
+# still let a completion be taken.
 formal-qm-progress: formal-setup
-	@$(call FORMAL_UNIT_BOUND_AND_COVER,qm,qm_progress,bmc,$(FORMAL_UNITS_LONG_LIMIT),-G PROGRESS=1)
+	@$(call FORMAL_UNIT_BOUND_AND_COVER,qm,qm_progress,induct,$(FORMAL_UNITS_LONG_LIMIT),-G PROGRESS=1 -G STRENGTHEN=1)
 
 formal-qm-prove: formal-setup
 	@$(call FORMAL_UNIT_RUN,qm,qm,prove,$(FORMAL_UNITS_LONG_LIMIT))

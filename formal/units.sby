@@ -2,7 +2,7 @@
 qm_bmc qm bmc
 qm_deep_bmc qm_deep bmc
 qm_prove qm prove
-qm_progress_bmc qm_progress bmc
+qm_progress_induct qm_progress induct
 qm_progress_cover qm_progress cover
 qm_progress_prove qm_progress prove
 dma_rd_bmc dma_rd bmc
@@ -32,7 +32,7 @@ dispatch_deep_cover dispatch_deep cover
 bmc: mode bmc
 qm_bmc: depth 18
 qm_deep_bmc: depth 28
-qm_progress_bmc: depth 20
+qm_progress_induct: depth 1
 qm_progress_cover: depth 20
 dma_rd_bmc: depth 11
 dma_wr_bmc: depth 16
