@@ -619,7 +619,7 @@ either corner.
 | `msl_rot_fuse` | 2,078 | 377 | none | global route | -113.7 (77 endpoints, all port to port) | +52.7 | 0.4 GB | `pnr-grt-msl_rot_fuse` |
 | `msl_rot_regs` | 4,810 | 724 | none | global route | -82.1 (1 endpoint, port to port) | +49.4 | 0.5 GB | `pnr-grt-msl_rot_regs` |
 | `msl_qm` | 113,872 | 8,520 | none | global route | -253.1 (flop to output port: `qcfg` status fields `sq_head`, `dropped`, `idle`, `error` and `cpl_error`, and `job.job_valid`, `fnrst.ack`) | +32.9 | 3.5 GB | `pnr-grt-msl_qm` |
-| `msl_keystore` | 40,608 | 4,048 | 16 `fakeram7_256x256` | global route ended with congestion (GRT-0116) after its 30 extra iterations at 40 % utilization; a run at 25 % was in clock-tree synthesis at hand-in | none | none | 3.1 GB | `pnr-grt-msl_keystore` |
+| `msl_keystore` | 40,608 | 4,048 | 16 `fakeram7_256x256` | global route | -1,114.8 (23 endpoints: 21 port to port on the key port, `fnrst.ack` from its flop, one RAM address input at -3.8) | +31.3 | 3.3 GB | `pnr-grt-msl_keystore` |
 
 Every unit above was run on its RTL as it is on this tree. No ECO or metal
 patch was used, and the tree holds no such script.
@@ -665,8 +665,23 @@ patch was used, and the tree holds no such script.
   select and `job.end_ready` from `job.end_tag`) sit between two half-period
   budgets and are not timed by any run in this table.
 - `msl_keystore` answers its key port (`rsv_*`, `cp_*`) in the cycle of the
-  request, paths from input ports to output ports that the placement repair
-  cannot close.
+  request. The worst paths run from `cp_slot` and `rsv_slot` through the
+  slot state selects to `cp_revoked` and `rsv_gen`, and the repair cannot
+  close a path from an input port to an output port. `fnrst.ack` leaves a
+  flop under the 20 % budget and misses by 265.6 ps, as in the queue
+  manager. The key store's clock tree is deep (7 to 8 buffers to its 4,247
+  flops, and long wires to the 16 macros), so clock-tree synthesis also
+  inserted 3,337 hold buffers on paths from input ports and from `buf_data`
+  into the RAM write data, and every hold check then met.
+- The key store's macros get a 10 um halo (`PNR_HALO_msl_keystore` in
+  `syn/pnr.mk`). With the engines' 2 um halo the global route ended with
+  congestion after its 30 extra iterations at 40 % utilization, at 25 %
+  clock-tree synthesis stopped at the resizer's buffer limit while repairing
+  hold at the RAM write data, and at 18 % the power grid could not be laid
+  between the macros. With the 10 um halo the route has no overflow. A run
+  at 30 % (`PNR_UTIL_msl_keystore=30` on the command line) gave -954.8 ps
+  setup and +35.1 ps hold, with `key_busy` (-55.9) and `key.ld_ready`
+  (-4.4) from flops among its failures.
 - `msl_opram`, the add/subtract modules and the multiplier modules after
   the lane have not been taken through this flow on this tree. Their lists
   are in `syn/pnr.mk`.
@@ -810,11 +825,12 @@ Each line is a failing test, a missed target or a feature not built yet.
   million cycles) and `test-engine-rsa-long` (about 177 million) were not
   run after it.
 - Timing at 2.5 ns is not met in the unplaced netlists (table above).
-  Routed in detail, `msl_entropy`, `msl_mmul_lane` and `msl_rot_stage_rd`
-  meet it, and globally routed, `msl_dma`, `msl_seq` and `msl_scalar` do.
-  `msl_regs`, `msl_qm`, `msl_dispatch`, `msl_rot_fuse` and `msl_rot_regs`
-  miss it, and the global route of `msl_keystore` ended with congestion
-  (the placed table and its notes). `make
+  Routed in detail, `msl_entropy`, `msl_mmul_lane`, `msl_rot_stage_rd` and
+  the root-of-trust shells (`msl_rot_fuse` with the stager, and
+  `msl_rot_regs` with both) meet it, and globally routed, `msl_dma`,
+  `msl_seq` and `msl_scalar` do. `msl_regs`, `msl_qm`, `msl_dispatch` and
+  `msl_keystore` miss it at global route (the placed table and its notes).
+  `msl_rot_job_mux`, which holds no flop, is not timed by any run. `make
   synth-pke` finished once, on a copy of the tree from before this tree's
   multiplier split and new programs (4.9 million cells, 434,904 flops, 2.3 hours and 6.7 GB; a first run was
   stopped by the out-of-memory killer on the shared machine), but its static
@@ -1020,11 +1036,10 @@ Each line is a failing test, a missed target or a feature not built yet.
   credited. The completion request (`cpl_wr.req_valid`), which depends on
   `func_enable` and the reset set through a 64-to-1 select, is not among
   the failing endpoints.
-- `msl_keystore` answers its key port (`rsv_*`, `cp_*`) in the cycle of the
-  request, paths from input ports to output ports (-1,146.1 ps after
-  placement on an earlier run). Its global route at the default 40 %
-  utilization ended with congestion after 30 extra iterations (2 h 34 min),
-  so the unit has no routed timing figure on this tree.
+- `msl_keystore` misses at global route by 1,114.8 ps on the paths of its
+  key port (`rsv_*`, `cp_*`), which answers in the request cycle from input
+  ports, and by 265.6 ps at `fnrst.ack`. Closing it needs a register on one
+  side of the key port, with the cycle figures that follow from it.
 - The dispatcher acks a reset set 138 to 142 cycles after the memory
   releases the last voided read beat or takes the held write data of a
   stopped unload, because the DMA sends the rest of an accepted write as
