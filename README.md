@@ -500,7 +500,7 @@ in which an end waits in the end register.
 | RSA-2048 CRT sign, start to done, one engine | at most 200,000 cycles, zero spread | 196,500 cycles, spread 0 over 8 jobs | `test-engine-rsa` |
 | RSA-2048 CRT sign at the ports, key from a slot loaded by RSA KEY_LOAD | zero spread, identical AXI request sequences | 196,554 cycles first operand read to first result write, 196,828 doorbell to completion, spread 0 over 2 jobs, one AXI request sequence | `test-top-one-engine` (ct_rsa_sign) |
 | RSA-3072 CRT sign, start to done | zero spread | 816,500 cycles (one job in CI) | `test-engine-rsa` |
-| RSA KEY_LOAD, public and CRT sign over 64 random keys at 2,048, 3,072 and 4,096 bits | zero spread | 9,000 / 18,700 / 218,000, 15,000 / 38,800 / 816,500 and 24,500 / 67,600 / 1,577,500 cycles, spread 0 over 64 jobs each, 192 signatures checked by Python, on the tree before the multiplier's RAM rows | `test-engine-rsa-long` |
+| RSA KEY_LOAD, public and CRT sign over 64 random keys at 2,048, 3,072 and 4,096 bits | zero spread | 9,200 / 18,800 / 196,500, 15,000 / 38,800 / 816,500 and 24,500 / 67,600 / 1,577,500 cycles, spread 0 over 64 jobs each (65 signs at 2,048 bits with the faulted sign), 597 verdicts passed, 192 signatures checked by Python; about 177 million cycles in 6,689 s of wall time and 6,647 CPU-seconds, seed 1 | `test-engine-rsa-long` |
 | RSA-4096 CRT sign, start to done | zero spread | 1,577,500 cycles (one job) | `test-engine-rsa-4096` |
 | RSA CRT sign, public and KEY_LOAD with every edge value in a job of its own at 2,048 and 3,072 bits | zero spread | signs 196,500 and 816,500 cycles over 11 and 10 jobs (the faulted sign included), public 18,800 and 38,800 over 5 jobs each, KEY_LOAD 9,200 and 15,000 over 7 jobs each (5 refused keys per size), spread 0, 10 signatures checked by Python | `test-engine-rsa-edges` |
 | RSA public at 2,048, 3,072 and 4,096 bits, start to done | zero spread | 18,800 and 38,800 cycles, spread 0 over 5 and 2 jobs; 67,600 over 3 jobs | `test-engine-rsa`; `test-engine-rsa-4096` for 4,096 bits |
@@ -786,9 +786,10 @@ Each line is a failing test, a missed target or a feature not built yet.
   64-key sweeps of the sign, NIST-curve and X25519 benches at P-256 and
   P-384, the P-384 and P-521 edge sets and the RSA edge values at 2,048 and
   3,072 bits ran after it on this tree and pass with every job at its
-  program's length (Measured figures). The 64-key sweep at P-521 (about 250
-  million cycles) and `test-engine-rsa-long` (about 177 million) were not
-  run after it.
+  program's length (Measured figures). `test-engine-rsa-long` (64 keys at
+  every size, about 177 million cycles) ran after it on this tree and passes
+  with every job at its program's length. The 64-key sweep at P-521 (about
+  190 million cycles) was not run after it.
 - Timing at 2.5 ns is not met in the unplaced netlists (table above).
   Routed in detail, `msl_entropy`, `msl_mmul_lane` and `msl_rot_stage_rd`
   meet it, and globally routed, `msl_dma`, `msl_seq` and `msl_scalar` do.
