@@ -823,8 +823,8 @@ Each line is a failing test, a missed target or a feature not built yet.
   3,072 bits ran after it on this tree and pass with every job at its
   program's length (Measured figures). `test-engine-rsa-long` (64 keys at
   every size, about 177 million cycles) ran after it on this tree and passes
-  with every job at its program's length. The 64-key sweep at P-521 (about
-  190 million cycles) was not run after it.
+  with every job at its program's length. The 64-key sweep at P-521
+  (about 250 million cycles) has not been run to its end after it.
 - Timing at 2.5 ns is not met in the unplaced netlists (table above).
   Routed in detail, `msl_entropy`, `msl_mmul_lane`, `msl_rot_stage_rd` and
   the root-of-trust shells (`msl_rot_fuse` with the stager, and
