@@ -498,6 +498,7 @@ module msl_qm_formal
     localparam logic [2:0] ST_DONE = 3'd5;
     localparam logic [2:0] ST_WRITE = 3'd6;
     localparam logic [2:0] F_IDLE = 3'd0;
+    localparam logic [2:0] F_ADDR_HIGH = 3'd2;
     localparam logic [2:0] F_REQUEST = 3'd3;
     localparam logic [2:0] F_DATA = 3'd4;
     localparam logic [2:0] W_IDLE = 3'd0;
@@ -779,8 +780,6 @@ module msl_qm_formal
     end
 
     // RING INVARIANTS
-    localparam logic [2:0] F_ADDR_HIGH = 3'd2;
-
     logic [NUM_JOBS-1:0] requested;
     logic [NUM_JOBS-1:0] first_beat_done;
     logic [NUM_JOBS-1:0] reserved;
