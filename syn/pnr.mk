@@ -28,7 +28,8 @@ PNR_ROT_LISTS := rtl/common.f rtl/host/dispatch.f rtl/rot/msl_rot_pkg.sv rtl/rot
                  rtl/rot/msl_rot_window.sv rtl/rot/msl_rot_stage_rd.sv rtl/rot/msl_rot_unload_wr.sv \
                  rtl/rot/msl_rot_fuse.sv rtl/rot/msl_rot_job_mux.sv rtl/rot/msl_rot_regs.sv
 $(foreach unit,regs window fuse stage_rd unload_wr job_mux,$(eval PNR_LISTS_msl_rot_$(unit) := $(PNR_ROT_LISTS)))
-$(foreach unit,fuse regs,$(eval PNR_LISTS_msl_rot_$(unit)_syn := $(PNR_ROT_LISTS) syn/rot/msl_rot_$(unit)_syn.sv))
+PNR_LISTS_msl_rot_fuse_syn := $(PNR_ROT_LISTS) syn/rot/msl_rot_fuse_syn.sv
+PNR_LISTS_msl_rot_regs_syn := $(PNR_LISTS_msl_rot_fuse_syn) syn/rot/msl_rot_regs_syn.sv
 
 # Units have thousands of ports (the queue configuration alone is about 14,500 bits), more than the
 # pin slots of a die at two tracks a pin, so pins go on every track. The register block and the

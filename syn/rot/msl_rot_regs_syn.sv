@@ -51,15 +51,13 @@ module msl_rot_regs_syn
     msl_job_if.qm bus_job
 );
 
-  msl_rot_word_if #(.ADDR_BITS(FUSE_ADDR_BITS)) stage_fuse ();
-
   logic         loading;
   logic         ready;
   load_result_e load_result[NUM_SLOTS];
   status_e      load_status[NUM_SLOTS];
 
-  // FUSE LOADER
-  msl_rot_fuse u_fuse (
+  // FUSE LOADER AND STAGER
+  msl_rot_fuse_syn u_fuse (
       .clk           (clk),
       .rst_n         (rst_n),
       .tamper        (tamper),
@@ -70,11 +68,12 @@ module msl_rot_regs_syn
       .fuse_rsp_valid(fuse_rsp_valid),
       .fuse_rsp_data (fuse_rsp_data),
       .fuse_rsp_err  (fuse_rsp_err),
-      .stage_fuse    (stage_fuse),
-      .job           (load_job),
+      .stage_rd      (stage_rd),
+      .window_stage  (window_stage),
+      .load_job      (load_job),
       .loading       (loading),
-      .done          (ready),
-      .result        (load_result),
+      .ready         (ready),
+      .load_result   (load_result),
       .load_status   (load_status)
   );
 
@@ -109,16 +108,6 @@ module msl_rot_regs_syn
       .window        (window_bus),
       .job           (bus_job),
       .irq           (irq)
-  );
-
-  // STAGER
-  msl_rot_stage_rd u_stage_rd (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .fuse_open(loading),
-      .rd       (stage_rd),
-      .window   (window_stage),
-      .fuse     (stage_fuse)
   );
 
 endmodule

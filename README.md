@@ -610,7 +610,7 @@ either corner.
 | `msl_mmul_lane` (in `msl_mmul_lane_syn`) | 25,929 | 1,180 | none | detailed route, every net routed, no DRC violation | +755.5 | +35.7 | 8.0 GB | `pnr-unit-msl_mmul_lane_syn` |
 | `msl_rot_stage_rd` | 2,878 | 340 | none | detailed route, every net routed, no DRC violation | +611.9 | +49.4 | 2.1 GB | `pnr-unit-msl_rot_stage_rd` |
 | `msl_rot_fuse` and `msl_rot_stage_rd` (in `msl_rot_fuse_syn`) | 5,170 | 731 | none | detailed route, every net routed, no DRC violation | +585.3 | +50.6 | 3.2 GB | `pnr-unit-msl_rot_fuse_syn` |
-| `msl_rot_regs`, `msl_rot_fuse` and `msl_rot_stage_rd` (in `msl_rot_regs_syn`) | 10,162 | 1,455 | none | detailed route, every net routed, no DRC violation | +467.5 | +48.6 | 3.4 GB | `pnr-unit-msl_rot_regs_syn` (`PNR_CORES=1`) |
+| `msl_rot_regs`, `msl_rot_fuse` and `msl_rot_stage_rd` (in `msl_rot_regs_syn`) | 10,053 | 1,455 | none | detailed route, every net routed, no DRC violation | +476.6 | +49.1 | 4.3 GB | `pnr-unit-msl_rot_regs_syn` |
 | `msl_dma` | 55,706 | 7,085 | none | global route | +68.9 | +36.2 | 1.5 GB | `pnr-grt-msl_dma` |
 | `msl_seq` (in `msl_seq_syn`) | 58,774 | 7,375 | none | global route | +1.9 | +31.2 | 2.6 GB | `pnr-grt-msl_seq_syn` |
 | `msl_scalar` (in `msl_scalar_syn`) | 61,278 | 7,191 | none | global route, on the tree before this landing (the unit is unchanged) | +188.4 | +28.4 | 1.8 GB | `pnr-grt-msl_scalar_syn` |
@@ -647,11 +647,11 @@ patch was used, and the tree holds no such script.
   unit misses on these paths from input ports to output ports. The shells
   in `syn/rot` time them as they run in `msl_pke_rot`. `msl_rot_fuse_syn`
   holds the fuse loader and the stager, and `msl_rot_regs_syn` adds the
-  register front end to both, because `ready` is decoded from the fuse
+  register front end to that shell, because `ready` is decoded from the fuse
   loader's state. The units are wired as in `msl_pke_rot` with no register
   added, and the outer ports keep the unit budgets. Both shells meet after
   detailed routing (table above). At global route they gave +564.1/+52.6 ps
-  (`pnr-grt-msl_rot_fuse_syn`) and +464.4/+50.5 ps
+  (`pnr-grt-msl_rot_fuse_syn`) and +464.5/+50.3 ps
   (`pnr-grt-msl_rot_regs_syn`). The rows of the two units alone stay as the
   record of the paths that a unit budget cannot time.
 - A path from a half-period input to a half-period output could not meet,
