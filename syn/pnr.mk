@@ -40,15 +40,15 @@ PNR_LISTS_msl_rot_regs_syn := $(PNR_LISTS_msl_rot_fuse_syn) syn/rot/msl_rot_regs
 
 # Units have thousands of ports (the queue configuration alone is about 14,500 bits), more than the
 # pin slots of a die at two tracks a pin, so pins go on every track. The register block places its
-# pins on two layers each way, so its die is no larger than the others. Its queue configuration and
-# the key store's reset ack leave flops under the 20 % budget, which the clock tree's insertion delay
-# nearly fills, so these units build their tree from strong buffers in larger clusters, with one level
-# and about 150 ps less insertion delay than the defaults give. The queue manager keeps the larger die
-# and the default tree: with the register block's settings its global route was still removing
-# overflow after nine extra iterations.
+# pins on two layers each way, so its die is no larger than the others. Its queue configuration leaves
+# flops under the 20 % budget, which the clock tree's insertion delay nearly fills, so it builds its
+# tree from strong buffers in larger clusters, with one level and about 150 ps less insertion delay
+# than the defaults give. That tree suits units without RAM macros only: it clocks the macros later
+# than the flops that drive their data pins, by more than the hold repair closes, so the key store
+# keeps the default tree. The queue manager keeps the larger die and the default tree: with the
+# register block's settings its global route was still removing overflow after nine extra iterations.
 PNR_CLOCK_TREE := CTS_BUF_LIST=BUFx12f_ASAP7_75t_R CTS_CLUSTER_SIZE=40 CTS_CLUSTER_DIAMETER=80
 PNR_ARGS_msl_regs := IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" $(PNR_CLOCK_TREE)
-PNR_ARGS_msl_keystore := $(PNR_CLOCK_TREE)
 PNR_UTIL_msl_qm := 25
 
 # The key store's RAM rows are 512 bits wide, so its macros get the platform's halo of 10 um rather
