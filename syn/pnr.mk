@@ -9,11 +9,11 @@ PNR_HOST_LISTS := rtl/common.f rtl/host/regs_qm.f rtl/host/dma.f rtl/host/dispat
 # Every unit is laid out. PNR_UNITS go to detailed routing, whole or at reduced sizes. The units too
 # large to route on a 24 GB machine whole also go to global routing at full size (PNR_GRT_UNITS), so
 # that a miss of the full-size die is still seen. The README maps each RTL unit to its run.
-PNR_UNITS ?= msl_entropy msl_dma msl_keystore msl_rot_stage_rd msl_rot_fuse_syn msl_rot_regs_syn \
+PNR_UNITS ?= msl_entropy msl_dma msl_keystore_small msl_rot_stage_rd msl_rot_fuse_syn msl_rot_regs_syn \
              msl_rot_window msl_rot_unload_wr msl_mmul_lane_syn msl_mmul_quot_syn msl_mmul_head_syn \
              msl_seq_syn msl_scalar_syn msl_opram msl_regs_small msl_qm_small msl_dispatch_small \
              msl_engine_w16_syn
-PNR_GRT_UNITS ?= msl_regs msl_qm msl_dispatch msl_addsub_syn
+PNR_GRT_UNITS ?= msl_regs msl_qm msl_dispatch msl_keystore msl_addsub_syn
 PNR_LISTS_msl_opram := $(PNR_ENGINE_LISTS)
 PNR_LISTS_msl_scalar_syn := $(PNR_ENGINE_LISTS) syn/engine/msl_scalar_syn.sv
 PNR_LISTS_msl_seq_syn := $(PNR_ENGINE_LISTS) syn/engine/msl_seq_syn.sv
@@ -54,6 +54,7 @@ PNR_UTIL_msl_qm := 25
 # The key store's RAM rows are 512 bits wide, so its macros get the platform's halo of 10 um rather
 # than the engines' 2 um, to leave routing room for their data pins and the power straps between them.
 PNR_HALO_msl_keystore := 10 10
+PNR_HALO_msl_keystore_small := 10 10
 PNR_PINS ?= -min_distance 1 -min_distance_in_tracks
 
 # REDUCED SIZES
@@ -70,6 +71,12 @@ $(foreach unit,msl_regs msl_qm,$(eval PNR_UTIL_$(unit)_small := 25))
 PNR_SIZES_msl_regs_small := $(PNR_HOST_SIZES)
 PNR_SIZES_msl_qm_small := $(PNR_HOST_SIZES)
 PNR_SIZES_msl_dispatch_small := $(PNR_HOST_SIZES) NUM_JOBS=4 JOB_BITS=2 MAX_ENGINES=2
+
+# The key store keeps 16 of its 32 slots, in 8 RAM macros of 16: whole, its detailed route needs more
+# than the machine's 24 GB.
+PNR_TOP_msl_keystore_small := msl_keystore
+PNR_LISTS_msl_keystore_small := $(PNR_LISTS_msl_keystore)
+PNR_SIZES_msl_keystore_small := NUM_SLOTS=16 SLOT_BITS=4
 
 # The whole engine at the constant-time proof's sizes and program. Its sequencer scoreboard, add/subtract
 # unit and operand RAM do not shrink with the word, so it stays near 144,000 cells.
