@@ -613,15 +613,19 @@ cells takes 15 to 17 GB and the machine has 24:
 - The register block, the queue manager and the dispatcher are routed in
   detail at reduced sizes (`msl_regs_small`, `msl_qm_small` with 16 queues
   and 16 functions, `msl_dispatch_small` also with 4 jobs and 2 engines),
-  from a copy of `msl_pkg` in the build folder (`PNR_SIZES_<unit>`).
+  from a copy of `msl_pkg` in the build folder (`PNR_SIZES_<unit>`). So is
+  the key store (`msl_keystore_small`, 16 slots in 8 of its 16 RAM macros):
+  whole, its detailed route was stopped by the kernel for memory at 24 GB,
+  with 8 threads and again with 4, in its first iteration, and at 16 slots
+  it peaked at 21.3 GB.
 - The whole engine is laid out at the constant-time proof's sizes and
   program (`msl_engine_w16_syn`: 16-bit words, two lanes), so that the
   operand RAM's grants, the multiplier's modules and the add/subtract unit
   are timed with their real neighbours. The multiplier's lane, quotient path
   and early word 0 are also laid out at full size.
-- The register block, the queue manager, the dispatcher and the add/subtract
-  unit also go to global routing at full size (`PNR_GRT_UNITS`), so that a
-  miss of the full-size die is still seen.
+- The register block, the queue manager, the dispatcher, the key store and
+  the add/subtract unit also go to global routing at full size
+  (`PNR_GRT_UNITS`), so that a miss of the full-size die is still seen.
 
 A full `make pnr` has not been run on this tree. The rows below are from the
 single targets named, each run once.
@@ -639,7 +643,8 @@ single targets named, each run once.
 | `msl_regs_small` | 26,060 | 3,158 | none | global route | +27.2 | +50.3 | 1.2 GB | `pnr-grt-msl_regs_small` |
 | `msl_seq` (in `msl_seq_syn`) | 58,774 | 7,375 | none | global route, on an earlier tree (unchanged) | +1.9 | +31.2 | 2.6 GB | `pnr-grt-msl_seq_syn` |
 | `msl_scalar` (in `msl_scalar_syn`) | 61,278 | 7,191 | none | global route, on an earlier tree (unchanged) | +188.4 | +28.4 | 1.8 GB | `pnr-grt-msl_scalar_syn` |
-| `msl_keystore` | 35,581 | 4,147 | 16 `fakeram7_256x256` | global route | -195.3 (`fnrst.ack` alone) | -7.1 (5 RAM write data pins, -20.5 in all) | 2.7 GB | `pnr-grt-msl_keystore` |
+| `msl_keystore` (full size) | 35,581 | 4,147 | 16 `fakeram7_256x256` | global route | -213.2 (`fnrst.ack` alone) | +5.9 | 2.8 GB | `pnr-grt-msl_keystore` |
+| `msl_keystore_small` (16 slots) | 19,232 | 2,712 | 8 `fakeram7_256x256` | detailed route, every net routed, no DRC violation | -1.4 (`fnrst.ack` alone) | +7.1 | 21.3 GB | `pnr-unit-msl_keystore_small` |
 | `msl_opram` | 40,241 | 2,080 | 16 `fakeregfile_128x64` | global route | -453.5 (the six grant outputs, port to port) | +17.9 | 1.4 GB | `pnr-grt-msl_opram` |
 | `msl_qm_small` | 34,302 | 3,782 | none | global route, before `idle` left a flop | -47.2 (the 16 `qcfg.idle` outputs) | +43.3 | 1.2 GB | `pnr-grt-msl_qm_small` |
 | `msl_dispatch_small` | 53,401 | 8,283 | none | global route, before the dispatcher and key port changes | -446.8 (73 endpoints, port to port) | +48.7 | 1.6 GB | `pnr-grt-msl_dispatch_small` |
@@ -650,12 +655,12 @@ single targets named, each run once.
 No ECO or metal patch was used, and the tree holds no such script.
 
 Not run on this tree: `msl_rot_window`, `msl_rot_unload_wr`, the detailed
-routes of the reduced units, the key store, the operand RAM, the DMA, the
-sequencer and the scalar unit, and the global routes of `msl_qm` and `msl_dispatch`
-at full size after their changes. The detailed route of `msl_scalar_syn` was
-started and was stopped by the kernel for memory (signal 9, 15.3 GB) during
-its first iteration while other layouts shared the machine, so it has no
-verdict. `msl_rot_job_mux` holds no flop and is not timed by any run alone.
+routes of the reduced register block, queue manager and dispatcher, the
+operand RAM, the DMA, the sequencer and the scalar unit, and the global
+routes of `msl_qm` and `msl_dispatch` at full size after their changes.
+The detailed route of `msl_scalar_syn` was started and was stopped by the
+kernel for memory (signal 9, 15.3 GB) during its first iteration while other
+layouts shared the machine, so it has no verdict. `msl_rot_job_mux` holds no flop and is not timed by any run alone.
 
 - Clock tree. In the register block, the queue manager and the key store
   the outputs under the 20 % budget (`qcfg`, `fnrst.ack`) leave flops, and
@@ -664,15 +669,16 @@ verdict. `msl_rot_job_mux` holds no flop and is not timed by any run alone.
   buffers in each clock path and up to 581 ps of insertion delay, and the
   die was sized at 25 % for its pins. `PNR_ARGS_<unit>` (`syn/pnr.mk`) now
   places the register block's pins on two layers each way, so its die is
-  sized at 40 % like the others, and builds the trees of the register block
-  and the key store from `BUFx12f` buffers in clusters of up to 40 sinks and
-  80 um. The same settings on the queue manager gave a global route that was
-  still removing overflow after nine extra iterations when the run ended, so
-  it keeps the larger die and the default tree. On `msl_regs` this took the worst path from -253.1 ps to -102.6
-  ps (the clock tree alone gave -237.7) and the total from -1,473,729 to
-  -269,535 ps, with 6 buffers in each clock path. It still misses. The
+  sized at 40 % like the others, and builds its tree from `BUFx12f` buffers
+  in clusters of up to 40 sinks and 80 um. The same settings on the queue
+  manager gave a global route that was still removing overflow after nine
+  extra iterations when the run ended, so it keeps the larger die and the
+  default tree. On `msl_regs` this took the worst path from -253.1 ps to
+  -102.6 ps (the clock tree alone gave -237.7) and the total from -1,473,729
+  to -269,535 ps, with 6 buffers in each clock path. It still misses. The
   reduced register block, with a smaller die, meets at +27.2 ps with 268 ps
-  of insertion delay.
+  of insertion delay. The key store keeps the default tree as well, for its
+  RAM macros (`syn/pnr.mk` says why).
 - The queue manager drove `qcfg.idle` through a compare of the in-flight
   count after its flops. It now leaves a flop kept beside the count
   (`idle_of_count` in `msl_qm_queues_chk` checks they agree). The other
@@ -680,8 +686,8 @@ verdict. `msl_rot_job_mux` holds no flop and is not timed by any run alone.
 - The key store answers its key port from flops, and the dispatcher sends
   key load beats and staging read readies from flops, acts on a registered
   tamper and registers each engine's abort (`doc/interface.rst`, key store
-  port). The key store's remaining misses are `fnrst.ack` under the 20 %
-  budget and a hold miss of 7.1 ps at one RAM's write data.
+  port). The key store's remaining miss is `fnrst.ack` under the 20 %
+  budget.
 - The operand RAM grants a port in the cycle of the request, so `rd_req`,
   `rd_addr` and `rd_mask` reach `rd_gnt` (and the write side `wr_gnt`) with
   no budget under the half-and-half split. Everything else in the unit
@@ -811,10 +817,10 @@ Each line is a failing test, a missed target or a feature not built yet.
   sizes of `formal-qm`. Longer waits and the full sizes are not proved.
 - `make pnr` fails on this tree. Its layouts that miss are listed under
   Synthesis and placement, each with its best figure: `msl_opram` (-453.5
-  ps, its grants port to port), `msl_keystore` (-195.3 ps at `fnrst.ack`,
-  -7.1 ps hold at a RAM's write data), `msl_regs` at full size (-102.6 ps on
-  11,423 `qcfg` outputs), `msl_addsub` at full size (-106.0 ps on outputs
-  behind logic), and `msl_engine_w16_syn`, which stops in clock-tree
+  ps, its grants port to port), `msl_keystore` (-213.2 ps at `fnrst.ack` at
+  full size, -1.4 ps at 16 slots after detailed routing), `msl_regs` at full
+  size (-102.6 ps on 11,423 `qcfg` outputs), `msl_addsub` at full size
+  (-106.0 ps on outputs behind logic), and `msl_engine_w16_syn`, which stops in clock-tree
   synthesis. `msl_qm_small` (-47.2 ps) and `msl_dispatch_small` (-446.8 ps)
   missed before the changes of this tree aimed at their paths and were not
   run again after them. The detailed route of `msl_scalar_syn` was stopped
