@@ -54,7 +54,6 @@ PNR_UTIL_msl_qm := 25
 # The key store's RAM rows are 512 bits wide, so its macros get the platform's halo of 10 um rather
 # than the engines' 2 um, to leave routing room for their data pins and the power straps between them.
 PNR_HALO_msl_keystore := 10 10
-PNR_HALO_msl_keystore_small := 10 10
 PNR_PINS ?= -min_distance 1 -min_distance_in_tracks
 
 # REDUCED SIZES
@@ -65,7 +64,7 @@ PNR_PINS ?= -min_distance 1 -min_distance_in_tracks
 # keeps 4 jobs and 2 engines. Its slot bound, stager and unloader are sized by the eight 64-bit
 # staging lanes, not by the package, and hold about 40,000 of its cells.
 PNR_HOST_SIZES := NUM_FUNCS=16 FUNC_BITS=4 NUM_QUEUES=16 QUEUE_BITS=4
-$(foreach unit,msl_regs msl_qm msl_dispatch,$(eval PNR_TOP_$(unit)_small := $(unit)) \
+$(foreach unit,msl_regs msl_qm msl_dispatch msl_keystore,$(eval PNR_TOP_$(unit)_small := $(unit)) \
   $(eval PNR_LISTS_$(unit)_small := $(PNR_LISTS_$(unit))))
 $(foreach unit,msl_regs msl_qm,$(eval PNR_UTIL_$(unit)_small := 25))
 PNR_SIZES_msl_regs_small := $(PNR_HOST_SIZES)
@@ -74,9 +73,8 @@ PNR_SIZES_msl_dispatch_small := $(PNR_HOST_SIZES) NUM_JOBS=4 JOB_BITS=2 MAX_ENGI
 
 # The key store keeps 16 of its 32 slots, in 8 RAM macros of 16: whole, its detailed route needs more
 # than the machine's 24 GB.
-PNR_TOP_msl_keystore_small := msl_keystore
-PNR_LISTS_msl_keystore_small := $(PNR_LISTS_msl_keystore)
 PNR_SIZES_msl_keystore_small := NUM_SLOTS=16 SLOT_BITS=4
+PNR_HALO_msl_keystore_small := $(PNR_HALO_msl_keystore)
 
 # The whole engine at the constant-time proof's sizes and program. Its sequencer scoreboard, add/subtract
 # unit and operand RAM do not shrink with the word, so it stays near 144,000 cells.

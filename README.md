@@ -660,7 +660,8 @@ operand RAM, the DMA, the sequencer and the scalar unit, and the global
 routes of `msl_qm` and `msl_dispatch` at full size after their changes.
 The detailed route of `msl_scalar_syn` was started and was stopped by the
 kernel for memory (signal 9, 15.3 GB) during its first iteration while other
-layouts shared the machine, so it has no verdict. `msl_rot_job_mux` holds no flop and is not timed by any run alone.
+layouts shared the machine, so it has no verdict. `msl_rot_job_mux` holds no
+flop and is not timed by any run alone.
 
 - Clock tree. In the register block, the queue manager and the key store
   the outputs under the 20 % budget (`qcfg`, `fnrst.ack`) leave flops, and
@@ -820,8 +821,8 @@ Each line is a failing test, a missed target or a feature not built yet.
   ps, its grants port to port), `msl_keystore` (-213.2 ps at `fnrst.ack` at
   full size, -1.4 ps at 16 slots after detailed routing), `msl_regs` at full
   size (-102.6 ps on 11,423 `qcfg` outputs), `msl_addsub` at full size
-  (-106.0 ps on outputs behind logic), and `msl_engine_w16_syn`, which stops in clock-tree
-  synthesis. `msl_qm_small` (-47.2 ps) and `msl_dispatch_small` (-446.8 ps)
+  (-106.0 ps on outputs behind logic), and `msl_engine_w16_syn`, which
+  stops in clock-tree synthesis. `msl_qm_small` (-47.2 ps) and `msl_dispatch_small` (-446.8 ps)
   missed before the changes of this tree aimed at their paths and were not
   run again after them. The detailed route of `msl_scalar_syn` was stopped
   for memory with other runs beside it and has no verdict.
